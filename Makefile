@@ -1,0 +1,77 @@
+# Groix-MTC
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD_DIR ?= build
+BUILDS ?= large small
+TEST_LIST ?= dv/tests.list
+JOBS ?= 2
+CLOCK_GATE_MODULE ?=
+
+# File list and top of each build, overridable as FILES_<build> and TOP_<build>
+files_of = $(or $(FILES_$(1)),rtl/gx_top_$(1).f)
+top_of = $(or $(TOP_$(1)),gx_top_$(1))
+
+include tools/flow.mk
+
+# Lint
+# Waivers, one line of reason each:
+# SYNCASYNCNET: the disable iff of every assertion reads rst_n outside the flops.
+LINT_WAIVERS := -Wno-SYNCASYNCNET
+VERILATOR_LINT = verilator --lint-only -Wall $(LINT_WAIVERS)
+SLANG_LINT = slang -Wextra -Werror
+
+# Tests on Verilator, built into TEST_DIR
+VERILATOR_RUN = verilator --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \
+  -f "$$TEST_FILES" --top-module "$$TEST_TOP" -Mdir "$$TEST_DIR/obj" -o simv \
+  >"$$TEST_DIR/build.log" 2>&1 || { cat "$$TEST_DIR/build.log"; exit 1; }; \
+  "$$TEST_DIR/obj/simv" +verilator+seed+"$$TEST_SEED" $$TEST_ARGS
+
+CI_TOOLS = verilator slang $(FLOW_CI_TOOLS)
+
+# Stop when a build has no file list yet
+require_files = @test -f $(call files_of,$(1)) || { \
+  echo "error: build $(1) has no file list $(call files_of,$(1))" >&2; exit 1; }
+
+.PHONY: all lint elab test test-verilator model check-tools clean
+
+all: lint elab test
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(call require_files,$*)
+	@echo "== lint $*: verilator"
+	$(VERILATOR_LINT) --top-module $(call top_of,$*) -f $(call files_of,$*)
+	@echo "== lint $*: slang"
+	$(SLANG_LINT) --top $(call top_of,$*) -f $(call files_of,$*)
+	@echo "== lint $*: clean"
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(call require_files,$*)
+	@mkdir -p $(BUILD_DIR)/elab
+	@echo "== elab $*"
+	$(call elab_command,$(call files_of,$*),$(call top_of,$*)) 2>&1 | tee $(BUILD_DIR)/elab/$*.log
+	@echo "== elab $*: clean"
+
+test:
+	SIM_COMMAND='$(SIM_RUN)' bash dv/run_tests.sh $(TEST_LIST) $(BUILD_DIR)/sim
+
+test-verilator:
+	SIM_COMMAND='$(VERILATOR_RUN)' bash dv/run_tests.sh $(TEST_LIST) $(BUILD_DIR)/verilator
+
+model:
+	$(MAKE) -C model BUILD=$(abspath $(BUILD_DIR))/model
+
+check-tools:
+	@for tool in $(CI_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; \
+	  echo "found $$tool: $$(command -v $$tool)"; \
+	done
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,124 @@
+#!/usr/bin/env bash
+# Test runner
+#
+# Usage: dv/run_tests.sh LIST OUTPUT_DIR
+#
+# Every test of LIST runs through the shell command in SIM_COMMAND, which sees
+# TEST_NAME, TEST_FILES, TEST_TOP, TEST_SEED, TEST_ARGS and TEST_DIR. Set TESTS
+# to a list of names to run only those, SEED to override every seed, and
+# TEST_TIMEOUT to change the limit of one test in seconds.
+set -euo pipefail
+
+if [[ $# -ne 2 ]]; then
+  echo "usage: $0 LIST OUTPUT_DIR" >&2
+  exit 2
+fi
+list=$1
+output_dir=$2
+timeout_seconds=${TEST_TIMEOUT:-600}
+
+if [[ -z ${SIM_COMMAND:-} ]]; then
+  echo "error: SIM_COMMAND is not set" >&2
+  exit 2
+fi
+if [[ ! -f $list ]]; then
+  echo "error: test list $list does not exist" >&2
+  exit 2
+fi
+
+# Read the list
+names=()
+files=()
+tops=()
+arguments=()
+while read -r name file_list top rest; do
+  [[ -z $name || $name == \#* ]] && continue
+  if [[ -z ${file_list:-} || -z ${top:-} ]]; then
+    echo "error: $list: test $name needs a file list and a top module" >&2
+    exit 2
+  fi
+  if [[ -n ${TESTS:-} && " $TESTS " != *" $name "* ]]; then
+    continue
+  fi
+  names+=("$name")
+  files+=("$file_list")
+  tops+=("$top")
+  arguments+=("${rest:-}")
+done <"$list"
+
+total=${#names[@]}
+if [[ $total -eq 0 ]]; then
+  echo "error: no test selected from $list" >&2
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+mkdir -p "$output_dir"
+passed=0
+failed=0
+failed_names=()
+
+for ((i = 0; i < total; i++)); do
+  name=${names[i]}
+  test_dir=$output_dir/$name
+  log=$test_dir/run.log
+  rm -rf "$test_dir"
+  mkdir -p "$test_dir"
+
+  # Derive a fixed seed from the name unless one is given
+  if [[ -n ${SEED:-} ]]; then
+    seed=$SEED
+  else
+    seed=$(($(printf '%s' "$name" | cksum | cut -d' ' -f1) % 2147483647 + 1))
+  fi
+
+  printf '[%d/%d] %s (seed %s) ... ' $((i + 1)) "$total" "$name" "$seed"
+  start=${EPOCHREALTIME//[!0-9]/}
+  status=0
+  missing=""
+  if [[ ! -f ${files[i]} ]]; then
+    missing="file list ${files[i]} does not exist"
+    echo "$missing" >"$log"
+  else
+    TEST_NAME=$name TEST_FILES=${files[i]} TEST_TOP=${tops[i]} TEST_SEED=$seed \
+      TEST_ARGS=${arguments[i]} TEST_DIR=$test_dir \
+      timeout --kill-after=10 "$timeout_seconds" bash -c "$SIM_COMMAND" </dev/null >"$log" 2>&1 ||
+      status=$?
+  fi
+  tenths=$(((${EPOCHREALTIME//[!0-9]/} - start) / 100000))
+  elapsed=$((tenths / 10)).$((tenths % 10))
+
+  # Pass only on exit 0 and a last summary line with checks passed and none failed
+  summary=$(grep -E '[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1 || true)
+  reason=$missing
+  if [[ -n $reason ]]; then
+    :
+  elif [[ $status -eq 124 || $status -eq 137 ]]; then
+    reason="timed out after ${timeout_seconds} s"
+  elif [[ $status -ne 0 ]]; then
+    reason="exit status $status"
+  elif [[ -z $summary ]]; then
+    reason="no summary line in the log"
+  elif ! [[ $summary =~ (^|[^0-9])([0-9]+)\ passed,\ 0\ failed[[:space:]]*$ ]] ||
+    [[ ${BASH_REMATCH[2]} -eq 0 ]]; then
+    reason="summary: $summary"
+  fi
+
+  if [[ -z $reason ]]; then
+    passed=$((passed + 1))
+    echo "PASS ($summary, ${elapsed} s)"
+  else
+    failed=$((failed + 1))
+    failed_names+=("$name")
+    echo "FAIL ($reason, ${elapsed} s)"
+    echo "---- last lines of $log"
+    tail -n 20 "$log" | sed 's/^/    /'
+    echo "----"
+  fi
+done
+
+if [[ $failed -ne 0 ]]; then
+  echo "failed: ${failed_names[*]}"
+fi
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]
