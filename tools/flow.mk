@@ -1,0 +1,36 @@
+# Tool commands of the flow
+#
+# The Makefile includes this file and names the tools only through these
+# variables. JOBS and CLOCK_GATE_MODULE come from the Makefile.
+
+# Simulator
+SIM := poppy
+SIM_FLAGS := --timescale 1ns/1ps
+# Run by dv/run_tests.sh, which sets the TEST_* variables
+SIM_RUN = $(SIM) sim $(SIM_FLAGS) -f "$$TEST_FILES" --top "$$TEST_TOP" --seed "$$TEST_SEED" $$TEST_ARGS
+
+# Elaboration check
+# Without --rules chip and --no-latches the check passes latches, loops,
+# undriven and multiply driven nets, so neither may be dropped.
+ELAB := gatesyn
+ELAB_FLAGS := --rules chip --no-latches
+elab_command = $(ELAB) lint --top $(2) $(ELAB_FLAGS) \
+  $(if $(CLOCK_GATE_MODULE),--blackbox $(CLOCK_GATE_MODULE)) -f $(1)
+
+# Synthesis
+# --same-polarity keeps every register in its written polarity, which the
+# equivalence check needs.
+SYNTH := gatesyn
+SYNTH_FLAGS = --same-polarity --threads $(JOBS)
+synth_command = $(SYNTH) --top $(1) $(addprefix --lib ,$(2)) --sdc $(3) $(SYNTH_FLAGS) -o $(4) -f $(5)
+
+# Router, run by the stock flow as its OPENROAD_EXE
+ROUTER := laypnr
+ROUTER_EXE = $(shell command -v $(ROUTER))
+
+# Equivalence
+EQUIV := eqcheck
+equiv_command = $(EQUIV) --config $(1)
+
+# Tools that make lint, elab and test need
+FLOW_CI_TOOLS := $(SIM) $(ELAB)
