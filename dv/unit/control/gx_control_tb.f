@@ -1,0 +1,4 @@
+rtl/gx_pkg.sv
+-f rtl/gx_lib.f
+-f rtl/gx_control.f
+dv/unit/control/gx_control_tb.sv
