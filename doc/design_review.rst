@@ -1,0 +1,161 @@
+Design review
+=============
+
+The plan of the block was reviewed before design work by reviewers who had no
+part in it and who worked concrete cases through it. A second review of the
+plan added cases R1 to R4. Each row gives the failing case, its severity, the
+fix, and the test or run that covers it. A cover entry reads *not yet run*
+until that test exists and passes, and *open* where the fix is not built yet.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A dirty table line is evicted and its write-back waits. The owner misses
+       on the same line, and the table read overtakes the write-back, because
+       AXI does not order a read behind a write. The stale entry sends reads
+       to a frame that is later reused. Free-list lines fail the same way.
+     - High
+     - Dirty victims stay in a write-back buffer until their write response,
+       and a table read that matches is served from the buffer. The same holds
+       for list lines. The scanner's uncached fetch holds an MSHR until its
+       write-back is buffered.
+     - Not yet run
+   * - 2
+     - An aggressor's misses keep the table class at its share. With table
+       traffic always ahead of copies, a victim's copy never issues, its held
+       write blocks its queue and its epoch never drains.
+     - High
+     - Table and copy traffic alternate inside the class, copies with a held
+       write go first, and table reads are charged to the host that missed.
+     - Not yet run
+   * - 3
+     - A write to a copied line needs two translated-queue entries and a copy
+       token needs one, but admission reserved one. With the owner's queue
+       full and its credits withheld, the translation stage can neither append
+       nor refuse, and the bank stops for every host.
+     - High
+     - A write reserves two entries and returns one if it is not split. The
+       migration engine takes an entry credit before each token. A per-host
+       limit caps the slots in use.
+     - Not yet run
+   * - 4
+     - A table write-back fails and the line leaves the cache. The next miss
+       reads the stale entry and the host gets old data with an OKAY response.
+     - High
+     - The line is put back in its way, locked and never evicted. Fatal status
+       and interrupt. No new migration starts, running ones finish or abort,
+       host traffic continues.
+     - Not yet run
+   * - 5
+     - A reset in mid-traffic with R and B beats outstanding. Logic in reset
+       accepts them, and after reset a late response completes a new tracker
+       with the same ID.
+     - High
+     - ``r_ready`` and ``b_ready`` stay low in reset. The memory subordinates
+       and host link controllers are reset with the block. An assertion checks
+       that no response arrives for an unallocated tracker.
+     - Not yet run
+   * - 6
+     - The translation stage uses an entry read two cycles earlier. A write
+       that read its entry before the commit of its page goes to the old frame
+       only, and its access-bit update writes the stale entry over the commit.
+     - High
+     - Every line change is made at the translation stage and forwarded to
+       younger operations on the same set, which redo their way select. Access
+       bits are written with a bit mask.
+     - Not yet run
+   * - 7
+     - A host at its MSHR quota parks a write to line X. Another operation
+       fills X, and a later read of the same host hits and returns data from
+       before its own write.
+     - High
+     - While a host has a parked miss in a bank, its later lookups in that
+       bank park behind it.
+     - Not yet run
+   * - 8
+     - An aggressor missing most of the time fills the table share, and fills
+       and replays take bank slots ahead of the round robin, so victims lose
+       bank and near-channel capacity.
+     - High
+     - Banks arbitrate by weighted round robin, a fill or replay counts as a
+       grant of the host that missed, and table reads are charged to that
+       host on the near channel. The class limiter paces issue.
+     - Not yet run
+   * - 9
+     - At a short epoch and a one-eighth share, eight epochs carry too few
+       promotions for the Zipf target.
+     - High
+     - The epoch period defaults to 2^22 cycles and is programmable. The
+       deferred-free queue keeps its body in near memory.
+     - Not yet run
+   * - 10
+     - The promotion threshold counts a whole epoch while current counts start
+       at zero, so nothing qualifies until late in each epoch.
+     - Medium
+     - A candidate qualifies when its count, scaled to the elapsed part of the
+       epoch, reaches the threshold.
+     - Open: the hot-page tracker is not built
+   * - 11
+     - With the bank taken from the low table-line bits, consecutive hot pages
+       load one bank and cap translation.
+     - Medium
+     - The bank is the XOR of table-line bits [1:0], [3:2] and [5:4].
+     - Not yet run
+   * - 12
+     - A pool larger than the far frame count maps two pages to one far frame
+       at table-init.
+     - Medium
+     - Table-init refuses a pool larger than the far frame count.
+     - Not yet run
+   * - 13
+     - A host that withholds response credits keeps its translated requests
+       from issuing, and the oldest epoch never drains.
+     - Medium
+     - Epoch counts end at memory completion. A response held past the credit
+       timeout logs a fault and raises the interrupt.
+     - Not yet run
+   * - 14
+     - A pin passes its check while an install of the same page waits, and the
+       pinned page then migrates.
+     - Medium
+     - Only the policy engine sends migration requests, and a pin of a page
+       with a requested or running migration waits for its end.
+     - Not yet run
+   * - R1
+     - Two writes of one host to one line issue with different AXI IDs, and
+       memory applies them in reverse order. Mirrored copies can also differ.
+     - High
+     - A head is not issued while an older access of the same host to the same
+       line is outstanding on the channel, unless both are reads.
+     - Not yet run
+   * - R2
+     - Two write-backs of one table line are in flight together and the older
+       lands last, undoing a commit. List lines fail the same way.
+     - High
+     - At most one write of a table or list line is in flight. A newer one
+       waits in the buffer, and reads are served from the newest copy.
+     - Not yet run
+   * - R3
+     - After an abort, the destination frame is freed while a copy of the
+       aborted page is still queued. The frame is reused and the late copy
+       overwrites the new page.
+     - High
+     - An abort cancels the tokens and copies not yet issued and waits for
+       every issued copy access before the destination frame is freed.
+     - Not yet run
+   * - R4
+     - A host that returns response credits slowly holds channel trackers,
+       because trackers are freed when responses are sent. Its translated
+       requests cannot issue, the epoch advance stalls and promotion stops for
+       every host, and the credit timer never fires.
+     - High
+     - Every read reserves an entry in its host's read-return buffer before it
+       is translated, and the tracker is freed when the data moves there.
+     - Not yet run

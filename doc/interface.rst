@@ -1,0 +1,550 @@
+Groix-MTC interface specification
+=================================
+
+Groix-MTC sits behind the link-port controllers of a memory pooling switch.
+It accepts 64-byte line reads and writes from up to eight hosts, translates
+each host physical address (HPA) to a frame in the near or the far memory
+tier, issues the access on one of the AXI4 memory channels and returns the
+response to the host. It moves 4 KiB pages between the tiers while traffic
+runs. This document specifies everything you can see at the ports and the
+registers. The register map itself is in *Groix-MTC registers*.
+
+The block is built in two sizes from one configuration struct.
+
+.. list-table:: Builds
+   :header-rows: 1
+
+   * - Build
+     - Top module
+     - Hosts
+     - Near channels
+     - Far channels
+     - Remap cache lines
+   * - Large
+     - ``gx_top_large``
+     - 8
+     - 2
+     - 2
+     - 8,192
+   * - Small
+     - ``gx_top_small``
+     - 2
+     - 1
+     - 1
+     - 2,048
+
+In the tables below, H is the number of hosts, NN the number of near channels
+and NF the number of far channels of the build.
+
+Ports
+-----
+
+One clock runs the whole block, host ports and channels included.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 400 MHz nominal
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low, deasserted synchronously to ``clk``
+   * - ``host_req_valid[h]``
+     - in
+     - H
+     - Host h presents a request this cycle
+   * - ``host_req[h]``
+     - in
+     - H x ``gx_host_req_t``
+     - Request: ``op``, ``tag``, ``line_addr``, ``strb``, ``data``
+   * - ``host_req_credit[h]``
+     - out
+     - H
+     - One request credit returned to host h
+   * - ``host_rsp_valid[h]``
+     - out
+     - H
+     - A response to host h this cycle
+   * - ``host_rsp[h]``
+     - out
+     - H x ``gx_host_rsp_t``
+     - Response: ``op``, ``tag``, ``status``, ``data``
+   * - ``host_rsp_credit[h]``
+     - in
+     - H
+     - One response credit given by host h
+   * - ``flush_req[h]``
+     - in
+     - H
+     - Flush request of host port h (level)
+   * - ``flush_done[h]``
+     - out
+     - H
+     - Host port h has nothing outstanding while flushing (level)
+   * - ``near_axi_req[n]``, ``near_axi_rsp[n]``
+     - out, in
+     - NN x AXI4
+     - Near-tier AXI4 managers
+   * - ``far_axi_req[n]``, ``far_axi_rsp[n]``
+     - out, in
+     - NF x AXI4
+     - Far-tier AXI4 managers
+   * - ``paddr``, ``psel``, ``penable``, ``pwrite``, ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - 16, 1, 1, 1, 32, 4, 3
+     - APB4 completer inputs
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - APB4 completer outputs
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, active high, level
+
+The host and AXI4 structs are type parameters of ``gx_top`` with the defaults
+of ``gx_pkg``: ``gx_host_req_t``, ``gx_host_rsp_t``, ``gx_axi_req_t`` and
+``gx_axi_rsp_t``.
+
+Reset
+-----
+
+``rst_n`` resets the whole block. While it is low, and in the first cycle after
+it rises, no port accepts a transfer: no request credit is returned, no
+response is sent, no AXI valid is raised, ``r_ready`` and ``b_ready`` are low
+and ``pready`` is low. A request presented in that time is ignored and is not
+logged.
+
+AXI4 requires both ends of an interface to be reset together. You must
+therefore reset the memory subordinates and the host link controllers with the
+block, from the same ``rst_n``. A response that arrives for a transaction
+issued before the reset is a protocol error of the system, not a case the block
+handles.
+
+A reset loses the remap cache, the free-frame lists, the migration slots, the
+command, completion and fault queues and every register value. After a reset
+you must program the block and run table-init again (see `Configuration
+sequence`_).
+
+Host ports
+----------
+
+Each host port carries 64-byte line reads and writes. A request names a line by
+``line_addr``, which is HPA[51:6].
+
+.. list-table:: Host request fields (``gx_host_req_t``)
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``op``
+     - 1
+     - 0 read, 1 write
+   * - ``tag``
+     - 8
+     - Tag, returned in the response
+   * - ``line_addr``
+     - 46
+     - HPA[51:6]
+   * - ``strb``
+     - 64
+     - Byte enables of a write, bit i for byte i of the line
+   * - ``data``
+     - 512
+     - Write data, byte i in bits [8i+7:8i]
+
+.. list-table:: Host response fields (``gx_host_rsp_t``)
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``op``
+     - 1
+     - The request's ``op``
+   * - ``tag``
+     - 8
+     - The request's tag
+   * - ``status``
+     - 2
+     - 0 OKAY, 1 MEM_ERROR, 2 ADDR_ERROR
+   * - ``data``
+     - 512
+     - Read data of an OKAY read, zero otherwise
+
+Request credits
+   The host may present a request only while it holds a request credit, and
+   each request uses one. The host holds none after reset. In the cycles after
+   reset the block returns 16 credits to each host, one ``host_req_credit``
+   pulse per cycle. Afterwards every accepted request returns its credit once it
+   has left the port's request queue. At most one request is accepted per
+   cycle per port.
+
+Tags
+   A tag is outstanding from its request until the host sees its response, and
+   a host may have all 256 tags outstanding. A request whose tag is already
+   outstanding is dropped: it gets no response, it is not executed, and a
+   ``TAG_BUSY`` fault is logged. Its credit is returned.
+
+Dropped requests
+   A request presented without a credit is dropped with a ``NO_CREDIT`` fault
+   and returns no credit. A request presented while ``flush_req`` is high is
+   dropped with a ``FLUSHING`` fault and returns no credit. A dropped request
+   never reaches memory and never gets a response.
+
+Responses and response credits
+   The block sends a response only while it holds a response credit, and each
+   response uses one. The block holds none after reset, so the host must give
+   its response credits with ``host_rsp_credit`` pulses (one credit each). At
+   most one response is sent per cycle per port. Responses return in any order.
+   Every accepted request gets exactly one response. A write is answered after
+   all of its memory writes have completed. A read is answered with the data of
+   the line as the ordering rules below define it.
+
+Write data
+   A write with a partial strobe changes only the enabled bytes of the line.
+
+Credit stall
+   When a response has waited for a response credit longer than the
+   ``CREDIT_TIMEOUT`` register (in cycles, 0 disables the check), a
+   ``CREDIT_STALL`` fault is logged and the interrupt cause is set, once per
+   stall. The port keeps waiting. Requests of that host that are already
+   translated still complete in memory, because the block keeps room for every
+   read's data, so a host that withholds credits does not hold the memory
+   channels or the epoch advance of the other hosts.
+
+Flush
+   While ``flush_req[h]`` is high, new requests of host h are dropped with a
+   ``FLUSHING`` fault and no request credits are returned. The requests
+   already accepted run to completion, memory effects included, and their
+   responses are dropped without using response credits. ``flush_done[h]`` is
+   high while ``flush_req[h]`` is high and nothing of the port is
+   outstanding. When you lower ``flush_req[h]``, both sides start again from
+   zero credits: the block returns 16 request credits one per cycle, and the
+   host must give its response credits again. A migration of a page of host h
+   carries on through a flush, unaffected.
+
+Address translation and the firewall
+------------------------------------
+
+Each host has its own pool range (``HOST_POOL_BASE``, ``HOST_POOL_PAGES``,
+with ``HOST_POOL_BASE`` a multiple of 16) and up to eight extents. Extent k of
+host h maps HPA pages ``[EXT_BASE_PAGE, EXT_BASE_PAGE + EXT_PAGE_COUNT)`` to
+pool pages starting at ``EXT_POOL_PAGE``, where ``EXT_BASE_PAGE`` is the page
+number held in ``EXT_BASE_PAGE_HI`` and ``EXT_BASE_PAGE_LO``. An extent with
+``EXT_PAGE_COUNT`` of 0 is disabled.
+
+A request of host h to HPA page a is translated as follows:
+
+1. The first enabled extent with
+   ``EXT_BASE_PAGE <= a < EXT_BASE_PAGE + EXT_PAGE_COUNT`` is taken, and the
+   pool page is p = ``EXT_POOL_PAGE + (a - EXT_BASE_PAGE)``.
+2. If no extent hits, or p lies outside the host's pool range, the request is
+   answered with ``ADDR_ERROR``, a ``FIREWALL`` fault is logged with the line
+   address, and memory is not accessed.
+3. Otherwise entry p of the remap table gives the tier and the frame, and line
+   HPA[11:6] of that frame is accessed.
+
+Extents may overlap in the HPA space; the lowest-numbered hit wins. Software
+must give every host a pool range of its own. Pages are never shared between
+hosts, so no order between hosts is defined.
+
+The remap table
+---------------
+
+The remap table holds one 32-bit entry per pool page, 16 entries per 64-byte
+table line. Pool page p lives in table line p >> 4, entry p[3:0], in bits
+[32k+31:32k] of the line for entry k.
+
+.. list-table:: Remap table entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 28:0
+     - ``frame``
+     - Frame number within the tier
+   * - 29
+     - ``tier``
+     - 0 near, 1 far
+   * - 30
+     - ``accessed``
+     - Set when a request translates to a near frame
+   * - 31
+     - ``migrating``
+     - Set while a migration of the page is in progress
+
+The block caches table lines and writes changed lines back when it evicts
+them, so the table in memory is current only for lines that are not cached.
+Table-init writes entry p as (migrating 0, accessed 0, tier far, frame p) for
+every pool page p below ``POOL_PAGES``.
+
+Memory channels
+---------------
+
+Each channel is an AXI4 manager with 512-bit data, 44-bit addresses and 8-bit
+IDs. Every transaction is a single 64-byte beat: ``len`` 0, ``size`` 6,
+``burst`` INCR, ``lock``, ``cache``, ``prot`` and ``qos`` 0. A write carries
+all byte strobes except a host write, which carries the host's strobes. The ID
+is a tracker index of the channel, and IDs are reused only after their
+response. ``r_ready`` and ``b_ready`` are high at all times outside reset.
+
+.. list-table:: Traffic on the channels
+   :header-rows: 1
+
+   * - Traffic
+     - Channels
+     - Direction
+   * - Host reads and writes
+     - The channel of the page's frame
+     - Read and write
+   * - Remap table reads, write-backs and table-init writes
+     - Near
+     - Read and write
+   * - Free-list and deferred-free lines
+     - Near
+     - Read and write
+   * - Page copies
+     - Read on the source frame's channel, write on the destination's
+     - Read and write
+
+Frame f of a tier with N channels of that tier lies on channel ``f mod N`` of
+the tier at address ``(TIER_BASE + (f >> log2 N)) * 4096 + line * 64``, where
+``TIER_BASE`` is the ``NEAR_BASE`` or ``FAR_BASE`` register (a page number).
+Table line i lies on near channel ``i mod NN`` at address
+``TABLE_BASE * 4096 + (i >> log2 NN) * 64``. The
+near and far free-frame stacks and the deferred-free queue keep lines in near
+memory at ``NEAR_STACK_BASE``, ``FAR_STACK_BASE`` and ``DFQ_BASE``, laid out
+the same way as the table. A list line holds 16 entries of 32 bits. A
+free-stack entry holds a frame number in bits [28:0]. A deferred-free entry
+holds the frame in bits [28:0], its tier in bit 29 and its epoch in bits
+[31:30].
+
+You must keep frames out of the table and list regions, and keep the regions
+apart. Each free-stack region needs one line per 16 frames of its tier, and the
+deferred-free region one line per 16 frames of both tiers together
+(``ceil((NEAR_FRAMES + FAR_FRAMES) / 16)`` lines).
+
+An AXI response with ``SLVERR`` or ``DECERR`` is an error.
+
+.. list-table:: Memory errors
+   :header-rows: 1
+
+   * - Error on
+     - Result
+   * - A host read or write
+     - The host gets ``MEM_ERROR``, a ``HOST_MEM`` fault is logged
+   * - A table read
+     - Every request waiting on that table line gets ``MEM_ERROR``, the line is
+       not cached, a ``TABLE_READ`` fault is logged
+   * - A table write-back
+     - The line stays in the cache, locked, and is never evicted again. A
+       ``TABLE_WRITE`` fault is logged, the fatal status and its interrupt
+       cause are set, no new migration starts, running migrations finish or
+       abort, and host traffic continues
+   * - A free-list or deferred-free line
+     - A ``LIST`` fault is logged, the fatal status and its interrupt cause are
+       set, no new migration starts, running migrations finish or abort, and
+       host traffic continues
+   * - A copy read or write
+     - The migration is aborted, a ``COPY`` fault is logged
+
+Configuration sequence
+----------------------
+
+After reset, every extent is disabled, so every host request is answered with
+``ADDR_ERROR`` and no memory is accessed. To bring the block up:
+
+1. Program ``TABLE_BASE``, ``NEAR_BASE``, ``FAR_BASE``, ``NEAR_STACK_BASE``,
+   ``FAR_STACK_BASE``, ``DFQ_BASE``, ``POOL_PAGES``, ``NEAR_FRAMES`` and
+   ``FAR_FRAMES``.
+2. Start table-init with ``CTRL.TABLE_INIT`` and wait for ``STATUS.INIT_DONE``.
+   If ``POOL_PAGES`` exceeds ``FAR_FRAMES`` or 2^29, the block refuses, sets
+   ``STATUS.INIT_REFUSED`` and writes nothing. Table-init also empties the
+   free-frame lists: near frames ``[0, NEAR_FRAMES)`` and far frames
+   ``[POOL_PAGES, FAR_FRAMES)`` are free.
+3. Program each host's pool range, extents, weight, tracker limits and
+   quotas, and give quotas with the ``QUOTA`` command.
+4. Set ``CTRL.ENABLE`` to allow migrations.
+
+Start table-init only while no host traffic is in flight and no migration is
+running.
+
+Ordering
+--------
+
+These rules hold wherever two requests meet on one address or resource.
+
+.. list-table:: Ordering rules
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - One host, one line, any mix of reads and writes
+     - They take effect in the order the port accepted them. A read returns
+       the data of the last earlier write of that host to the line.
+   * - One host, different lines
+     - The order is free, and so is the order of their responses.
+   * - Different hosts
+     - Pages are never shared between hosts, so no order is defined.
+   * - Two writes of one host to one line, issued with different AXI IDs
+     - Never in flight together. The block issues a write only after every
+       earlier access of that host to the line on that channel has its
+       response, and a read only after every earlier write. Reads after reads
+       may overlap.
+   * - A table read and an earlier write-back of the same table line
+     - The read returns the written-back line. The block serves it from its
+       write-back buffer until the write has its response.
+   * - Two write-backs of one table or list line
+     - Never in flight together. The newer waits for the older's response.
+   * - A page copy and the owner's writes to the page
+     - The copy of line L reads after every earlier write of the owner to L.
+       A write that arrives while L is being copied is held and written to both
+       frames after the copy. A write to a line already copied goes to both
+       frames. Reads go to the source frame until the commit.
+   * - The commit of a migration and requests in flight
+     - Requests translated before the commit use the old frame and complete
+       there. Requests translated after it use the new frame. Writes that
+       reached both frames are in both.
+   * - Reuse of a freed frame
+     - A frame freed by a migration (the source after a commit, the destination
+       after an abort) is handed out again only after every request translated
+       to it has completed in memory, and after every copy access of an aborted
+       migration has completed.
+
+Migration
+---------
+
+Pages move between the tiers in 4 KiB units. Up to 16 migrations run at once,
+at most ``HOST_SLOT_LIMIT`` of them for one host. Software starts a migration with
+the ``PIN`` command (to the other tier) or the ``DEMOTE`` command, which the
+policy engine turns into a migration request.
+
+A migration of page P from source frame S to destination frame D copies the 64
+lines of S to D in the migration traffic class, while the owner keeps reading
+and writing P, then switches the table entry to D. The outcome seen by the host
+is the same as if no migration had happened: every read returns the last write.
+
+A held write waits for the copy of its line. When it arrives, the copy of its
+line has already been queued behind the owner's earlier requests to the page on
+the source channel. The wait is bounded by the time those earlier requests take
+to issue, plus two migration-class transfers paced by the share limiter (at most
+``ceil(4096 / CLASS_SHARE)`` cycles each), plus a read and a write round trip.
+
+An AXI error on a copy aborts the migration: the page stays on S, held writes
+complete on S only, and D is freed under the reuse rule above. The ``COPY``
+fault is logged.
+
+Epochs and reclamation
+----------------------
+
+The block counts time in epochs of ``2^EPOCH_PERIOD_LOG2`` cycles. Every
+request is tagged at translation with the current epoch, and a ring of four
+counters tracks the requests of the last four epochs until their memory
+accesses complete. An epoch advances when its period has expired and the
+oldest epoch of the ring has no request in flight. Otherwise the advance waits,
+and host traffic does not. A freed frame is handed out again only when the
+epoch in which it was freed and every older epoch have drained.
+
+Channel sharing
+---------------
+
+Each channel issues at most one read and one write per cycle. Hosts share it by
+weighted deficit round robin with their ``HOST_WEIGHT`` registers. Each host
+has a reserved minimum of the channel's 256 trackers (``HOST_TRACKER_MIN``) and
+a maximum (``HOST_TRACKER_MAX``) and draws the rest from a shared pool. Table reads are charged
+to the host whose miss caused them.
+
+Table, list and copy traffic form a traffic class with priority over hosts,
+limited by a share limiter per direction: in any window of 4,096 cycles, class
+transfers in one direction never exceed ``CLASS_SHARE`` (default 512, one
+eighth). The limiter paces issue evenly.
+
+Latency
+-------
+
+.. list-table:: Latency at an idle block
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - Host request to AR or AW valid, remap cache hit
+     - at most 12
+   * - R beat to host response valid, response credit held
+     - at most 4
+
+Faults and interrupts
+---------------------
+
+Every fault is logged in the fault log with its code, host, tag and a
+code-specific info field (see *Groix-MTC registers*). Faults that find the log
+full are counted in its overflow count.
+
+.. list-table:: Fault codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Logged when
+     - Info
+   * - 0
+     - ``FIREWALL``
+     - A request matches no extent or leaves its pool range
+     - HPA[51:6]
+   * - 1
+     - ``TAG_BUSY``
+     - A request reuses an outstanding tag
+     - HPA[51:6]
+   * - 2
+     - ``NO_CREDIT``
+     - A request is presented without a credit
+     - HPA[51:6]
+   * - 3
+     - ``FLUSHING``
+     - A request is presented during flush
+     - HPA[51:6]
+   * - 4
+     - ``HOST_MEM``
+     - A host access gets an AXI error
+     - AXI address
+   * - 5
+     - ``TABLE_READ``
+     - A table read gets an AXI error
+     - AXI address
+   * - 6
+     - ``TABLE_WRITE``
+     - A table write-back gets an AXI error
+     - AXI address
+   * - 7
+     - ``COPY``
+     - A copy read or write gets an AXI error
+     - Pool page
+   * - 8
+     - ``LIST``
+     - A free-list or deferred-free line gets an AXI error
+     - AXI address
+   * - 9
+     - ``CREDIT_STALL``
+     - A response waits for a credit past ``CREDIT_TIMEOUT``
+     - Tag
+   * - 10
+     - ``TABLE_INIT``
+     - Table-init is refused
+     - ``POOL_PAGES``
+
+The interrupt is the OR of the unmasked causes of ``INT_STATUS``.
+
+Registers and commands
+----------------------
+
+The register map, the command and completion formats and the fault-log format
+are in *Groix-MTC registers*.

@@ -1,0 +1,20 @@
+Known issues
+============
+
+This list holds every failing test, missed target and feature not yet built,
+with its reason. Work may land with entries here, but a release has none of
+data corruption or hang.
+
+.. list-table:: Known issues
+   :header-rows: 1
+
+   * - Item
+     - Kind
+     - Reason
+   * - Hot-page tracker, cold scanner, automatic promotion and demotion
+     - Not built
+     - Scheduled after the migration engine. Migrations start only from the
+       ``PIN`` and ``DEMOTE`` commands, and the histogram readout is absent.
+   * - Coverage, formal proofs and mutant runs
+     - Not built
+     - These join CI once every unit runs at the top level.

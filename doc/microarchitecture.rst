@@ -1,0 +1,192 @@
+Groix-MTC microarchitecture
+===========================
+
+The block is a set of units joined by valid/ready or credit handshakes. A
+request enters at its host's ingress, is decoded and checked by the firewall,
+waits in a per-host queue of its remap bank, is translated there, waits in a
+per-host sub-queue of its memory channel and issues on AXI. The completion
+returns through the host's egress. The remap bank's translation stage is the
+single point where the remap state of a page changes, and every operation on a
+page passes the one bank that holds its table line.
+
+::
+
+   host[h] --> gx_host_ingress --> gx_decode --> gx_bank_queue[b] --> gx_remap_bank[b] --> gx_chan[c] --> AXI
+      ^            ^  (write data)                      |   ^                |   ^              |
+      |            +------------------------------------|---|----------------+   |              |
+      +------- gx_host_egress <-------------------------|---|--------------------|--------------+
+                                                  gx_walker[b]   gx_migrate   gx_epoch   gx_policy   gx_csr
+
+Units
+-----
+
+.. list-table:: Units
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Job
+   * - ``gx_host_ingress``
+     - one per host
+     - Request credits, tag tracking, drops, write-data buffer
+   * - ``gx_decode``
+     - one per host
+     - Extent match, pool page, firewall, read-return entry reservation
+   * - ``gx_host_egress``
+     - one per host
+     - Read-return buffer, response credits, pair merging, credit stall timer,
+       flush
+   * - ``gx_bank_queue``
+     - one per bank
+     - Per-host bank queues, admission credits, weighted round robin
+   * - ``gx_remap_bank``
+     - one per bank
+     - Remap cache pipeline and translation stage
+   * - ``gx_walker``
+     - one per bank
+     - MSHRs, table reads, write-back buffer, table-init
+   * - ``gx_chan``
+     - one per channel
+     - Sub-queues, trackers, WDRR, class share limiter, hazard check, AXI
+   * - ``gx_migrate``
+     - one
+     - Migration slots, copy buffer, install, tokens, commit and abort
+   * - ``gx_epoch``
+     - one
+     - Epoch ring, deferred-free queue, free-frame stacks
+   * - ``gx_policy``
+     - one
+     - Software commands, pin table, quota accounting, migration requests
+   * - ``gx_csr``
+     - one
+     - APB4 registers, command and completion queues, fault log, interrupt
+
+Channels are numbered near first: channels 0 to NN-1 are near and NN to NN+NF-1
+are far.
+
+Hit path
+--------
+
+.. list-table:: Hit-path stages
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - 1
+     - Host request registered
+   * - 2
+     - Tag check, extent compare
+   * - 3
+     - Pool page, bank queue write (bypass when empty)
+   * - 4
+     - Bank arbitration and admission
+   * - 5
+     - Tag and entry RAM read, all ways in parallel
+   * - 6
+     - Way select
+   * - 7
+     - Translation stage
+   * - 8
+     - Sub-queue write in the channel (bypass when empty)
+   * - 9
+     - Channel arbitration, tracker allocation, hazard check
+   * - 10
+     - AR or AW valid
+
+The response path takes at most four cycles from an R beat to the host
+response: the data lands in the tracker buffer, the completion is offered to
+the egress, which writes the read-return buffer and sends the response.
+
+Reservations
+------------
+
+Nothing in the shared pipeline is refused or retried for lack of a per-host
+resource, because each resource is reserved before the shared stage that needs
+it.
+
+.. list-table:: Reservations
+   :header-rows: 1
+
+   * - Resource
+     - Reserved at
+     - Returned when
+   * - Request credit
+     - Host, before sending
+     - The request leaves the ingress queue
+   * - Write-data buffer entry
+     - Ingress
+     - The write's response is sent or dropped
+   * - Read-return entry (per host)
+     - Decoder, for reads
+     - The read's response is sent or dropped
+   * - Sub-queue credits (per host and bank, shared by the channels)
+     - Bank admission: two for a write, one for a read; the migration engine
+       takes one before each copy token
+     - The entry leaves its sub-queue; the unused one of an unsplit write at
+       translation
+   * - Miss-buffer entry (per host and bank)
+     - Bank admission
+     - At lookup for a hit, after the replay for a miss
+   * - Channel tracker
+     - Channel issue, within the host's minimum, maximum and the shared pool
+     - The completion is taken by the egress, or the class response is sent
+
+Because a read's data always has a place in its host's read-return buffer, a
+tracker is freed as soon as the egress takes the completion, whether or not
+the host gives response credits.
+
+Translated sub-queues
+---------------------
+
+Each channel keeps one in-order sub-queue per bank and host. Requests of one
+host to one line always pass the same bank, so they share one sub-queue per
+channel and keep their order. A bank appends at most one entry per channel per
+cycle, and the two halves of a mirrored or held write go to two different
+channels, so each sub-queue has a single write port. A host's head on a
+channel is picked round robin among its bank sub-queues.
+
+Migration protocol
+------------------
+
+A slot of ``gx_migrate`` follows these steps. Every state change of the remap
+entry happens at the translation stage of the page's bank, and every bank and
+channel sees the slot state through a registered view, so a change made by the
+translation stage in one cycle is visible to the next operation.
+
+1. The policy engine requests a move of page P to tier T. The engine takes a
+   free slot within the host's slot limit and pops a destination frame D from
+   tier T's free stack.
+2. Install. The install operation checks at the translation stage that the
+   entry is not in tier T and not migrating, sets the migrating bit and reports
+   the source frame S. A failed check frees the slot and returns D to its stack
+   at once, because no request ever saw D.
+3. Copy tokens. For each line L the engine takes a sub-queue credit of the
+   owner in P's bank and sends a token. At the translation stage L becomes
+   COPYING and the token joins the owner's sub-queue on S's channel, behind
+   every earlier request of the owner to P.
+4. Copy. At the head of its sub-queue the token becomes a migration-class read
+   of S, issued once no earlier write of the owner to L is outstanding. The
+   data goes to the copy buffer and then as a migration-class write to D. Its
+   write response makes L COPIED.
+5. Host writes to P while the slot is active go to S only for a NOT_COPIED
+   line, as two held halves (S and D) for a COPYING line, and as two mirrored
+   halves for a COPIED line. Reads go to S. A held half at its sub-queue head
+   issues once its line is COPIED.
+6. Commit. When all 64 lines are COPIED, the commit operation sets the entry to
+   D, clears the migrating bit and takes the slot out of the lookup. S enters
+   the deferred-free queue with the current epoch. The slot record is kept
+   until no held half that names it is left in any queue.
+7. Abort. A copy error aborts the slot. Tokens and copies not yet issued are
+   dropped, held destination halves are dropped and held source halves
+   released. Once every issued copy access has completed, the abort operation
+   clears the migrating bit, and D enters the deferred-free queue.
+
+Epochs
+------
+
+The translation stage tags each request half with the current epoch, and the
+epoch counter of that epoch counts it until its memory access completes or it
+is dropped. The epoch advances when its period has expired and the oldest of
+the four counters is zero. The head of the deferred-free queue is released
+when the current epoch is past its epoch and that epoch and every older one
+have drained.
