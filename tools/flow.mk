@@ -8,6 +8,8 @@ SIM := poppy
 SIM_FLAGS := --timescale 1ns/1ps
 # Run by dv/run_tests.sh, which sets the TEST_* variables
 SIM_RUN = $(SIM) sim $(SIM_FLAGS) -f "$$TEST_FILES" --top "$$TEST_TOP" --seed "$$TEST_SEED" $$TEST_ARGS
+# Elaboration alone, used to build a mutant copy before its test runs
+SIM_BUILD = $(SIM) elab $(SIM_FLAGS) -f "$$TEST_FILES" --top "$$TEST_TOP"
 
 # Elaboration check
 # Without --rules chip and --no-latches the check passes latches, loops,
