@@ -75,3 +75,17 @@ check-tools:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# Mutants on copies of the RTL
+# A mutant that breaks the build must never count as a kill, so every copy is
+# built before its test runs. The build uses the simulator's own elaboration
+# where tools/flow.mk defines SIM_BUILD, and slang until then.
+MUTANT_TABLE ?= dv/mutants/mutants.tsv
+MUTANT_UNITS ?=
+MUTANT_BUILD = $(or $(SIM_BUILD),slang --timescale 1ns/1ps -q -f "$$TEST_FILES" --top "$$TEST_TOP")
+
+.PHONY: mutants
+
+mutants:
+	SIM_COMMAND='$(SIM_RUN)' MUTANT_BUILD_COMMAND='$(MUTANT_BUILD)' MUTANT_UNITS='$(MUTANT_UNITS)' \
+	  bash dv/mutants/run.sh $(MUTANT_TABLE) $(BUILD_DIR)/mutants
