@@ -153,7 +153,7 @@ Each host port carries 64-byte line reads and writes. A request names a line by
      - Tag, returned in the response
    * - ``line_addr``
      - 46
-     - HPA[51:6]
+     - HPA[49:6], the low 44 bits of the line address
    * - ``strb``
      - 64
      - Byte enables of a write, bit i for byte i of the line
@@ -499,19 +499,19 @@ full are counted in its overflow count.
    * - 0
      - ``FIREWALL``
      - A request matches no extent or leaves its pool range
-     - HPA[51:6]
+     - HPA[49:6], the low 44 bits of the line address
    * - 1
      - ``TAG_BUSY``
      - A request reuses an outstanding tag
-     - HPA[51:6]
+     - HPA[49:6], the low 44 bits of the line address
    * - 2
      - ``NO_CREDIT``
      - A request is presented without a credit
-     - HPA[51:6]
+     - HPA[49:6], the low 44 bits of the line address
    * - 3
      - ``FLUSHING``
      - A request is presented during flush
-     - HPA[51:6]
+     - HPA[49:6], the low 44 bits of the line address
    * - 4
      - ``HOST_MEM``
      - A host access gets an AXI error

@@ -1,0 +1,3 @@
+rtl/gx_host_ingress.sv
+rtl/gx_decode.sv
+rtl/gx_host_egress.sv
