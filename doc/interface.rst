@@ -153,7 +153,7 @@ Each host port carries 64-byte line reads and writes. A request names a line by
      - Tag, returned in the response
    * - ``line_addr``
      - 46
-     - HPA[49:6], the low 44 bits of the line address
+     - HPA[51:6]
    * - ``strb``
      - 64
      - Byte enables of a write, bit i for byte i of the line
