@@ -1,0 +1,342 @@
+// Remap bank queues and arbiter
+
+module gx_bank_queue
+  import gx_pkg::*;
+  import gx_remap_pkg::*;
+#(
+    parameter gx_cfg_t CFG = GX_CFG_LARGE,
+    parameter int unsigned MISS_PER_HOST = 8,
+    localparam int unsigned NC = CFG.near_chans + CFG.far_chans
+) (
+    input logic clk,
+    input logic rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // The unit reads only a few register fields.
+    input gx_regs_t regs,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Requests from the decoders
+    input logic [CFG.hosts-1:0] dreq_valid,
+    output logic [CFG.hosts-1:0] dreq_ready,
+    input gx_dreq_t [CFG.hosts-1:0] dreq,
+
+    // Migration operations
+    input logic mop_valid,
+    input gx_mop_t mop,
+    output logic [CFG.hosts-1:0] mop_ready,
+
+    // Credits coming back
+    input logic [NC-1:0][CFG.hosts-1:0] xq_release,
+    input logic [CFG.hosts-1:0][1:0] xq_return,
+    input logic [CFG.hosts-1:0] miss_return,
+    input logic [CFG.hosts-1:0] error_return,
+    input logic mop_done,
+
+    // Operations of the miss buffer and the write-back buffer
+    input logic [CFG.hosts-1:0] internal_valid,
+    input gx_rop_t [CFG.hosts-1:0] internal_op,
+    input logic [CFG.hosts-1:0][GX_MISS_W-1:0] free_entry,
+    input logic relock_valid,
+    input gx_rop_t relock_op,
+
+    // Granted operation
+    output logic grant_valid,
+    output gx_rop_t grant_op
+);
+
+  localparam int unsigned HOSTS = CFG.hosts;
+  localparam int unsigned HOST_INDEX_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
+
+  // Index of a host field, which is as wide as the largest build
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [HOST_INDEX_W-1:0] host_index(logic [GX_HOST_W-1:0] host);
+    return host[HOST_INDEX_W-1:0];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+  localparam int unsigned XQ_W = $clog2(CFG.xq_depth + 1);
+  localparam int unsigned MISS_W = $clog2(MISS_PER_HOST + 1);
+  localparam int unsigned RELEASE_W = $clog2(NC + 3);
+  localparam int unsigned MOP_LIMIT = mop_limit(CFG.mshrs);
+  localparam int unsigned PENDING_W = $clog2(MOP_LIMIT + 1);
+  localparam int unsigned MOP_FIFO_DEPTH = 2;
+
+  // Grants between two migration operations while hosts wait
+  localparam int unsigned MOP_GAP = 3;
+  localparam int unsigned GAP_W = $clog2(MOP_GAP + 1);
+
+  logic [HOSTS-1:0] fifo_valid;
+  logic [HOSTS-1:0] fifo_pop;
+  gx_dreq_t [HOSTS-1:0] fifo_head;
+  logic [HOSTS-1:0][XQ_W-1:0] xq_avail;
+  logic [HOSTS-1:0][MISS_W-1:0] miss_avail;
+  logic [HOSTS-1:0][1:0] xq_take;
+  logic [HOSTS-1:0][1:0] miss_take;
+  logic [HOSTS-1:0][RELEASE_W-1:0] xq_give;
+  logic [HOSTS-1:0][1:0] miss_give;
+
+  logic mop_fifo_ready;
+  logic mop_accept;
+  logic mop_head_valid;
+  logic mop_pop;
+  gx_mop_t mop_head;
+  logic [PENDING_W-1:0] mop_pending;
+  logic [GAP_W-1:0] mop_gap;
+
+  logic [HOSTS-1:0] new_ready;
+  logic [HOSTS-1:0] host_request;
+  logic [HOSTS-1:0] host_grant;
+  logic [HOST_INDEX_W-1:0] granted_host;
+  logic host_grant_valid;
+  logic [HOSTS-1:0][GX_WEIGHT_W-1:0] weight;
+  logic grant_relock;
+  logic grant_mop;
+  logic grant_host;
+  gx_rop_t new_op;
+  gx_rop_t mop_op;
+
+  // Per-host request queues
+  for (genvar host = 0; host < HOSTS; host++) begin : g_host
+    gx_fifo #(
+        .T(gx_dreq_t),
+        .DEPTH(CFG.bank_queue_depth)
+    ) u_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push_valid(dreq_valid[host]),
+        .push_ready(dreq_ready[host]),
+        .push_data(dreq[host]),
+        .pop_valid(fifo_valid[host]),
+        .pop_ready(fifo_pop[host]),
+        .pop_data(fifo_head[host]),
+        // verilator lint_off PINCONNECTEMPTY
+        .count()
+        // verilator lint_on PINCONNECTEMPTY
+    );
+
+    // Translated sub-queue entries of this host in this bank
+    gx_credit #(
+        .MAX(CFG.xq_depth),
+        .INIT(CFG.xq_depth),
+        .TAKE_W(2),
+        .GIVE_W(RELEASE_W)
+    ) u_xq_credit (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .take (xq_take[host]),
+        .give (xq_give[host]),
+        .avail(xq_avail[host])
+    );
+
+    // Miss buffer entries of this host
+    gx_credit #(
+        .MAX(MISS_PER_HOST),
+        .INIT(MISS_PER_HOST),
+        .TAKE_W(2),
+        .GIVE_W(2)
+    ) u_miss_credit (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .take (miss_take[host]),
+        .give (miss_give[host]),
+        .avail(miss_avail[host])
+    );
+  end
+
+  // Sum the credits returned this cycle
+  always_comb begin
+    for (int host = 0; host < HOSTS; host++) begin
+      xq_give[host] = RELEASE_W'(xq_return[host]);
+      for (int chan = 0; chan < NC; chan++) begin
+        xq_give[host] = xq_give[host] + RELEASE_W'(xq_release[chan][host]);
+      end
+      miss_give[host] = 2'(miss_return[host]) + 2'(error_return[host]);
+    end
+  end
+
+  // Migration operations
+  // A token takes its translated sub-queue entry and the other kinds a miss
+  // buffer entry when they are accepted. Ready is the same for every kind so
+  // that it never depends on the operation offered.
+  gx_fifo #(
+      .T(gx_mop_t),
+      .DEPTH(MOP_FIFO_DEPTH)
+  ) u_mop_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(mop_accept),
+      .push_ready(mop_fifo_ready),
+      .push_data(mop),
+      .pop_valid(mop_head_valid),
+      .pop_ready(mop_pop),
+      .pop_data(mop_head),
+      // verilator lint_off PINCONNECTEMPTY
+      .count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  always_comb begin
+    for (int host = 0; host < HOSTS; host++) begin
+      mop_ready[host] = mop_fifo_ready && xq_avail[host] != '0 && miss_avail[host] != '0
+          && 32'(mop_pending) < MOP_LIMIT;
+    end
+  end
+
+  assign mop_accept = mop_valid && mop_ready[host_index(mop.host)];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mop_pending <= '0;
+    end else begin
+      mop_pending <= mop_pending
+          + ((mop_accept && mop.kind != GX_MOP_TOKEN) ? PENDING_W'(1) : '0)
+          - (mop_done ? PENDING_W'(1) : '0);
+    end
+  end
+
+  // New host requests with their credits
+  // A migration operation accepted in the same cycle has taken a credit
+  // first, so a request needs one more.
+  always_comb begin
+    logic [2:0] xq_need;
+    logic [1:0] miss_need;
+    for (int host = 0; host < HOSTS; host++) begin
+      xq_need   = (fifo_head[host].op == GX_OP_WRITE) ? 3'd2 : 3'd1;
+      miss_need = 2'd1;
+      if (mop_accept && mop.host == GX_HOST_W'(host)) begin
+        if (mop.kind == GX_MOP_TOKEN) begin
+          xq_need = xq_need + 3'd1;
+        end else begin
+          miss_need = 2'd2;
+        end
+      end
+      new_ready[host] = fifo_valid[host] && 32'(xq_avail[host]) >= 32'(xq_need)
+          && 32'(miss_avail[host]) >= 32'(miss_need);
+      host_request[host] = internal_valid[host] || new_ready[host];
+      weight[host] = regs.host[host].weight;
+    end
+  end
+
+  // Weighted round robin over hosts
+  // A replay, fill or parked retry is granted in the turn of its host, so a
+  // host's misses come out of its own share of the bank.
+  gx_wrr_arb #(
+      .N(HOSTS),
+      .WEIGHT_W(GX_WEIGHT_W)
+  ) u_host_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(host_request),
+      .weight(weight),
+      .advance(grant_host),
+      .grant(host_grant),
+      .grant_index(granted_host),
+      .grant_valid(host_grant_valid)
+  );
+
+  // Relocks first, then a migration operation when its share allows
+  assign grant_relock = relock_valid;
+  assign grant_mop = !grant_relock && mop_head_valid && (mop_gap == '0 || !host_grant_valid);
+  assign grant_host = !grant_relock && !grant_mop && host_grant_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mop_gap <= '0;
+    end else if (grant_mop) begin
+      mop_gap <= GAP_W'(MOP_GAP);
+    end else if (mop_gap != '0) begin
+      mop_gap <= mop_gap - GAP_W'(1);
+    end
+  end
+
+  // Form the operations
+  always_comb begin
+    gx_dreq_t head;
+    head = fifo_head[granted_host];
+    new_op = '0;
+    new_op.kind = (head.op == GX_OP_WRITE) ? GX_ROP_WRITE : GX_ROP_READ;
+    new_op.source = GX_RSRC_NEW;
+    new_op.host[HOST_INDEX_W-1:0] = granted_host;
+    new_op.entry = free_entry[granted_host];
+    new_op.tag = head.tag;
+    new_op.wdb_index = head.wdb_index;
+    new_op.page = head.page;
+    new_op.line = head.line;
+
+    mop_op = '0;
+    case (mop_head.kind)
+      GX_MOP_INSTALL: mop_op.kind = GX_ROP_INSTALL;
+      GX_MOP_TOKEN: mop_op.kind = GX_ROP_TOKEN;
+      GX_MOP_COMMIT: mop_op.kind = GX_ROP_COMMIT;
+      default: mop_op.kind = GX_ROP_ABORT;
+    endcase
+    mop_op.source = GX_RSRC_NEW;
+    mop_op.host = mop_head.host;
+    mop_op.entry = free_entry[host_index(mop_head.host)];
+    mop_op.page = mop_head.page;
+    mop_op.line = mop_head.line;
+    mop_op.slot = mop_head.slot;
+    mop_op.dst_tier = mop_head.dst_tier;
+  end
+
+  always_comb begin
+    grant_valid = grant_relock || grant_mop || grant_host;
+    if (grant_relock) begin
+      grant_op = relock_op;
+    end else if (grant_mop) begin
+      grant_op = mop_op;
+    end else if (internal_valid[granted_host]) begin
+      grant_op = internal_op[granted_host];
+    end else begin
+      grant_op = new_op;
+    end
+  end
+
+  // Pop the queues and take the credits
+  assign mop_pop = grant_mop;
+
+  always_comb begin
+    for (int host = 0; host < HOSTS; host++) begin
+      fifo_pop[host]  = grant_host && host_grant[host] && !internal_valid[host];
+      xq_take[host]   = '0;
+      miss_take[host] = '0;
+      if (fifo_pop[host]) begin
+        xq_take[host]   = (fifo_head[host].op == GX_OP_WRITE) ? 2'd2 : 2'd1;
+        miss_take[host] = 2'd1;
+      end
+      if (mop_accept && mop.host == GX_HOST_W'(host)) begin
+        if (mop.kind == GX_MOP_TOKEN) begin
+          xq_take[host] = xq_take[host] + 2'd1;
+        end else begin
+          miss_take[host] = miss_take[host] + 2'd1;
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {grant_relock, grant_mop, grant_host}
+  ));
+
+  a_pending_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(mop_pending) <= MOP_LIMIT);
+
+  a_pending_done :
+  assert property (@(posedge clk) disable iff (!rst_n) mop_done |-> mop_pending != '0);
+
+  a_mop_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(mop_valid));
+
+  a_mop_host_known :
+  assert property (@(posedge clk) disable iff (!rst_n) mop_valid |-> !$isunknown(mop));
+
+  a_dreq_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(dreq_valid));
+
+  a_internal_granted_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_host |-> !(internal_valid[granted_host] && fifo_pop[granted_host]));
+`endif
+
+endmodule

@@ -1,0 +1,249 @@
+// Remap cache storage
+
+module gx_remap_store
+  import gx_pkg::*;
+  import gx_remap_pkg::*;
+#(
+    parameter gx_cfg_t CFG = GX_CFG_LARGE
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Read of one set, data the next cycle
+    input logic read_enable,
+    // verilator lint_off UNUSEDSIGNAL
+    // Set numbers are as wide as the largest build.
+    input logic [GX_SET_W-1:0] read_set,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [CFG.ways-1:0][GX_TLINE_W-1:0] read_tag,
+    output logic [CFG.ways-1:0][GX_HOST_W-1:0] read_owner,
+    output logic [CFG.ways-1:0] read_locked,
+    output gx_tline_t [CFG.ways-1:0] read_line,
+    output logic [CFG.ways-1:0] read_valid,
+    output logic [CFG.ways-1:0] read_dirty,
+    output logic [CFG.ways-1:0] read_pinned,
+    output logic [CFG.ways-2:0] read_plru,
+
+    // Change from the translation stage
+    input gx_rchg_t change,
+
+    // Drop every line
+    input logic invalidate
+);
+
+  localparam int unsigned SETS = CFG.sets;
+  localparam int unsigned WAYS = CFG.ways;
+  localparam int unsigned SET_W = $clog2(CFG.sets);
+  localparam int unsigned WAY_W = $clog2(CFG.ways);
+  localparam int unsigned TAG_W = GX_TLINE_W - 2 - SET_W + ((CFG.banks == 1) ? 2 : 0);
+  localparam int unsigned TAG_ENTRY_W = TAG_W + GX_HOST_W + 1;
+  localparam int unsigned LINE_W = $bits(gx_tline_t);
+  localparam int unsigned SLOTS = GX_ENTRIES_PER_TLINE;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [GX_HOST_W-1:0] owner;
+    logic locked;
+  } tag_entry_t;
+
+  logic [SET_W-1:0] read_index;
+  logic [SET_W-1:0] write_index;
+  tag_entry_t tag_write_data;
+  gx_tline_t entry_write_data;
+  logic [SLOTS-1:0] access_write_data;
+  logic [SLOTS-1:0] entry_write_mask;
+  logic [SLOTS-1:0] access_write_mask;
+  logic [WAY_W-1:0] change_way;
+  logic [WAYS-2:0] touch_mask;
+  logic [WAYS-2:0] touch_value;
+
+  logic [WAYS-1:0] valid_bits[SETS];
+  logic [WAYS-1:0] dirty_bits[SETS];
+  logic [WAYS-1:0] pinned_bits[SETS];
+  logic [WAYS-2:0] plru_bits[SETS];
+
+  if (CFG.sets < 2 || CFG.sets > (1 << GX_SET_W) || (CFG.sets & (CFG.sets - 1)) != 0)
+  begin : g_sets_check
+    $error("gx_remap_store: sets must be a power of two from 2 to 256");
+  end
+  if (CFG.ways < 2 || CFG.ways > (1 << GX_WAY_W) || (CFG.ways & (CFG.ways - 1)) != 0)
+  begin : g_ways_check
+    $error("gx_remap_store: ways must be a power of two from 2 to 8");
+  end
+
+  assign read_index  = read_set[SET_W-1:0];
+  assign write_index = change.set[SET_W-1:0];
+  assign change_way  = change.way[WAY_W-1:0];
+
+  // Form the write data of every array
+  always_comb begin
+    tag_write_data.tag = TAG_W'(tline_tag(change.tline, SET_W, CFG.banks));
+    tag_write_data.owner = change.owner;
+    tag_write_data.locked = change.locked;
+    entry_write_data = change.install ? change.data : {SLOTS{change.entry}};
+    entry_write_mask = '0;
+    access_write_mask = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      access_write_data[slot] = change.install ? change.data[slot].accessed : change.entry.accessed;
+    end
+    if (change.valid && change.install) begin
+      entry_write_mask  = '1;
+      access_write_mask = '1;
+    end else if (change.valid) begin
+      entry_write_mask[change.slot]  = change.entry_write;
+      access_write_mask[change.slot] = change.access_write;
+    end
+  end
+
+  // Path of the touched way through the replacement tree
+  // A node bit of 1 marks its right half as the older one.
+  always_comb begin
+    int unsigned node;
+    logic go_right;
+    touch_mask = '0;
+    touch_value = '0;
+    node = 1;
+    for (int level = 0; level < WAY_W; level++) begin
+      go_right = change_way[WAY_W-1-level];
+      touch_mask[node-1] = 1'b1;
+      touch_value[node-1] = !go_right;
+      node = 2 * node + (go_right ? 1 : 0);
+    end
+  end
+
+  // Tag, entry and access bit RAMs, one of each per way
+  for (genvar way = 0; way < WAYS; way++) begin : g_way
+    logic tag_write;
+    logic [SLOTS-1:0] entry_write;
+    logic [SLOTS-1:0] access_write;
+    tag_entry_t tag_read;
+    logic [LINE_W-1:0] entry_read;
+    logic [SLOTS-1:0] access_read;
+
+    assign tag_write = change.valid && (change.install || change.lock) && change_way == WAY_W'(way);
+    assign entry_write = (change.valid && change_way == WAY_W'(way)) ? entry_write_mask : '0;
+    assign access_write = (change.valid && change_way == WAY_W'(way)) ? access_write_mask : '0;
+
+    gx_ram_1r1w #(
+        .WIDTH(TAG_ENTRY_W),
+        .DEPTH(SETS),
+        .WRITE_EN_W(1)
+    ) u_tag_ram (
+        .clk(clk),
+        .read_enable(read_enable),
+        .read_address(read_index),
+        .read_data(tag_read),
+        .write_enable(tag_write),
+        .write_address(write_index),
+        .write_data(tag_write_data)
+    );
+
+    gx_ram_1r1w #(
+        .WIDTH(LINE_W),
+        .DEPTH(SETS),
+        .WRITE_EN_W(SLOTS)
+    ) u_entry_ram (
+        .clk(clk),
+        .read_enable(read_enable),
+        .read_address(read_index),
+        .read_data(entry_read),
+        .write_enable(entry_write),
+        .write_address(write_index),
+        .write_data(entry_write_data)
+    );
+
+    gx_ram_1r1w #(
+        .WIDTH(SLOTS),
+        .DEPTH(SETS),
+        .WRITE_EN_W(SLOTS)
+    ) u_access_ram (
+        .clk(clk),
+        .read_enable(read_enable),
+        .read_address(read_index),
+        .read_data(access_read),
+        .write_enable(access_write),
+        .write_address(write_index),
+        .write_data(access_write_data)
+    );
+
+    // Merge the access bits into the entries
+    always_comb begin
+      read_line[way] = gx_tline_t'(entry_read);
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        read_line[way][slot].accessed = access_read[slot];
+      end
+    end
+
+    assign read_tag[way] = GX_TLINE_W'(tag_read.tag);
+    assign read_owner[way] = tag_read.owner;
+    assign read_locked[way] = tag_read.locked;
+  end
+
+  // Valid, dirty, pin and replacement state in flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int set = 0; set < SETS; set++) begin
+        valid_bits[set]  <= '0;
+        dirty_bits[set]  <= '0;
+        pinned_bits[set] <= '0;
+        plru_bits[set]   <= '0;
+      end
+    end else if (invalidate) begin
+      for (int set = 0; set < SETS; set++) begin
+        valid_bits[set]  <= '0;
+        dirty_bits[set]  <= '0;
+        pinned_bits[set] <= '0;
+        plru_bits[set]   <= '0;
+      end
+    end else if (change.valid) begin
+      if (change.install) begin
+        valid_bits[write_index][change_way]  <= 1'b1;
+        dirty_bits[write_index][change_way]  <= change.dirty;
+        pinned_bits[write_index][change_way] <= change.pin;
+      end else begin
+        if (change.dirty) begin
+          dirty_bits[write_index][change_way] <= 1'b1;
+        end
+        if (change.unpin) begin
+          pinned_bits[write_index][change_way] <= 1'b0;
+        end
+      end
+      if (change.touch) begin
+        plru_bits[write_index] <= (plru_bits[write_index] & ~touch_mask) | touch_value;
+      end
+    end
+  end
+
+  // Read the flop state like the RAMs, one cycle after the address
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid  <= '0;
+      read_dirty  <= '0;
+      read_pinned <= '0;
+      read_plru   <= '0;
+    end else if (read_enable) begin
+      read_valid  <= valid_bits[read_index];
+      read_dirty  <= dirty_bits[read_index];
+      read_pinned <= pinned_bits[read_index];
+      read_plru   <= plru_bits[read_index];
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_change_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(change.valid));
+
+  a_change_fields_known :
+  assert property (@(posedge clk) disable iff (!rst_n) change.valid |-> !$isunknown(
+      {change.set, change.way, change.install, change.lock}
+  ));
+
+  a_install_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    change.valid && change.install |-> !change.lock && !change.unpin);
+
+  a_read_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(read_enable));
+`endif
+
+endmodule
