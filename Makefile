@@ -17,11 +17,12 @@ top_of = $(or $(TOP_$(1)),gx_top_$(1))
 include tools/flow.mk
 
 # Lint
-# Waivers, one line of reason each:
+# Waivers, one line of reason each (more in rtl/gx_lint.vlt):
 # SYNCASYNCNET: the disable iff of every assertion reads rst_n outside the flops.
-LINT_WAIVERS := -Wno-SYNCASYNCNET
+# useless-cast: width casts in parameterized code are identities in some builds.
+LINT_WAIVERS := -Wno-SYNCASYNCNET rtl/gx_lint.vlt
 VERILATOR_LINT = verilator --lint-only -Wall $(LINT_WAIVERS)
-SLANG_LINT = slang -Wextra -Werror
+SLANG_LINT = slang -Wextra -Werror -Wno-useless-cast
 
 # Tests on Verilator, built into TEST_DIR
 VERILATOR_RUN = verilator --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \

@@ -18,3 +18,15 @@ data corruption or hang.
    * - Coverage, formal proofs and mutant runs
      - Not built
      - These join CI once every unit runs at the top level.
+   * - A set whose every way holds a locked line
+     - Limitation
+     - Further misses to that set wait forever. It takes as many failed table
+       write-backs in one set as there are ways, after the fatal status is
+       already set.
+   * - Faults of the table walker when both near channels fail at once
+     - Limitation
+     - The walker keeps two pending faults per near channel and drops further
+       ones. It takes errors on both near channels in nearly every cycle.
+   * - ``TABLE_WRITE`` fault of a table-init write
+     - Limitation
+     - It carries no address.

@@ -4,7 +4,6 @@ package gx_pkg;
 
   // Address and data widths
   localparam int unsigned GX_HPA_W = 52;
-  localparam int unsigned GX_LINE_BYTES = 64;
   localparam int unsigned GX_LINE_OFFSET_W = 6;
   localparam int unsigned GX_PAGE_OFFSET_W = 12;
   localparam int unsigned GX_LINES_PER_PAGE = 64;
@@ -40,7 +39,6 @@ package gx_pkg;
   localparam int unsigned GX_MAX_EXTENTS = 8;
   localparam int unsigned GX_MAX_CHANS = 4;
   localparam int unsigned GX_CHAN_W = 2;
-  localparam int unsigned GX_MAX_BANKS = 4;
   localparam int unsigned GX_BANK_W = 2;
   localparam int unsigned GX_MAX_SLOTS = 16;
   localparam int unsigned GX_SLOT_W = 4;
@@ -49,7 +47,6 @@ package gx_pkg;
   localparam int unsigned GX_EPOCH_W = 2;
   localparam int unsigned GX_SOURCE_W = 12;
   localparam int unsigned GX_WEIGHT_W = 8;
-  localparam int unsigned GX_HIST_BINS = 16;
 
   // Build configuration
   typedef struct packed {
