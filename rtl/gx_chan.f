@@ -1,0 +1,10 @@
+rtl/gx_chan_subq.sv
+rtl/gx_chan_wdrr.sv
+rtl/gx_share_limiter.sv
+rtl/gx_chan_select.sv
+rtl/gx_chan_heads.sv
+rtl/gx_chan_pool.sv
+rtl/gx_chan_tracker.sv
+rtl/gx_chan_class.sv
+rtl/gx_chan_axi.sv
+rtl/gx_chan.sv

@@ -1,0 +1,644 @@
+// Memory channel scheduler and AXI4 manager
+
+module gx_chan
+  import gx_pkg::*;
+#(
+    parameter gx_cfg_t CFG = GX_CFG_LARGE,
+    parameter bit NEAR = 1'b1,
+    parameter int unsigned CHAN = 0,
+    parameter type axi_req_t = gx_axi_req_t,
+    parameter type axi_rsp_t = gx_axi_rsp_t
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input gx_regs_t regs,
+
+    // Translated sub-queues
+    input  logic     [CFG.banks-1:0]                xq_valid,
+    input  gx_xreq_t [CFG.banks-1:0]                xq,
+    output logic     [CFG.banks-1:0][CFG.hosts-1:0] xq_release,
+
+    // Class ports
+    input  logic     [CFG.banks+1:0] creq_valid,
+    output logic     [CFG.banks+1:0] creq_ready,
+    input  gx_creq_t [CFG.banks+1:0] creq,
+    output logic                     cres_valid,
+    output gx_cres_t                 cres,
+
+    // Migration
+    input  gx_slot_view_t [CFG.slots-1:0] slot_view,
+    output logic                          held_done_valid,
+    output logic          [GX_SLOT_W-1:0] held_done_slot,
+
+    // Write data
+    output logic                      wdb_read_valid,
+    output logic      [GX_HOST_W-1:0] wdb_read_host,
+    output logic      [ GX_WDB_W-1:0] wdb_read_index,
+    input  logic      [CFG.hosts-1:0] wdb_read_grant,
+    input  gx_wdata_t [CFG.hosts-1:0] wdb_read_data,
+
+    // Completions
+    output logic                    cpl_valid,
+    output gx_cpl_t                 cpl,
+    input  logic    [CFG.hosts-1:0] cpl_ready,
+
+    output logic [GX_EPOCHS-1:0][1:0] epoch_done,
+
+    // AXI4 manager
+    output axi_req_t axi_req,
+    input  axi_rsp_t axi_rsp,
+
+    output logic      fault_valid,
+    output gx_fault_t fault
+);
+
+  localparam int unsigned HOSTS = CFG.hosts;
+  localparam int unsigned BANKS = CFG.banks;
+  localparam int unsigned QUEUES = BANKS * HOSTS;
+  localparam int unsigned SLOTS = CFG.slots;
+  localparam int unsigned HOST_W = gx_log2(HOSTS);
+  localparam int unsigned QUEUE_W = gx_log2(QUEUES);
+  localparam int unsigned TRACKER_W = gx_log2(CFG.trackers);
+  localparam int unsigned POOL = CFG.trackers - CFG.table_trackers - CFG.copy_trackers;
+  localparam int unsigned HASH_W = 12;
+  localparam int unsigned TOKEN_COUNT_W = $clog2(CFG.class_depth + 1);
+
+  if (TRACKER_W > GX_AXI_ID_W) begin : g_id_check
+    $error("gx_chan: tracker index does not fit the AXI ID");
+  end
+  if (CHAN >= GX_MAX_CHANS) begin : g_chan_check
+    $error("gx_chan: CHAN out of range");
+  end
+
+  // Sub-queue heads and candidates
+  logic [QUEUES-1:0] head_valid;
+  gx_xreq_t [QUEUES-1:0] head;
+  logic [QUEUES-1:0] next_valid;
+  gx_xreq_t [QUEUES-1:0] next;
+  logic [QUEUES-1:0][HASH_W-1:0] head_hash;
+  logic [QUEUES-1:0][HASH_W-1:0] next_hash;
+  logic [QUEUES-1:0][HASH_W-1:0] read_cand_hash;
+  logic [QUEUES-1:0][HASH_W-1:0] write_cand_hash;
+  logic [QUEUES-1:0] queue_pop;
+  logic [QUEUES-1:0] read_cand_valid;
+  gx_xreq_t [QUEUES-1:0] read_cand_entry;
+  logic [QUEUES-1:0] read_cand_spec;
+  logic [QUEUES-1:0] read_cand_charged;
+  logic [QUEUES-1:0] write_cand_valid;
+  gx_xreq_t [QUEUES-1:0] write_cand_entry;
+  logic [QUEUES-1:0] write_cand_spec;
+  logic [QUEUES-1:0] write_cand_charged;
+  logic [SLOTS-1:0] held_waiting;
+  logic [SLOTS-1:0] slot_aborted;
+  logic [HOSTS-1:0] hint;
+  logic [TOKEN_COUNT_W-1:0] token_count;
+  logic [HOSTS-1:0][GX_WEIGHT_W-1:0] weight;
+  logic [HOSTS-1:0][8:0] tracker_min;
+  logic [HOSTS-1:0][8:0] tracker_max;
+
+  // Read selection and issue
+  logic read_pick_valid;
+  logic [QUEUE_W-1:0] read_pick_queue;
+  gx_xreq_t read_pick_entry;
+  logic read_pick_spec;
+  logic read_pick_charged;
+  logic read_valid;
+  logic [QUEUE_W-1:0] read_queue;
+  logic [QUEUES-1:0] read_onehot;
+  logic [HASH_W-1:0] read_pick_hash;
+  gx_xreq_t read_entry;
+  logic read_charged;
+  logic [HASH_W-1:0] read_hash;
+  logic [HOST_W-1:0] read_host;
+  logic read_is_token;
+  logic read_conflict;
+  logic [TRACKER_W-1:0] read_conflict_tracker;
+  logic read_ok;
+  logic [TRACKER_W-1:0] read_tracker;
+  logic [POOL-1:0] read_tracker_onehot;
+  logic read_ready;
+  logic read_want;
+  logic read_move;
+  logic read_issue;
+  logic read_cancel;
+  logic read_done;
+  logic read_load;
+  logic [HOSTS-1:0] read_refund;
+  logic [HOSTS-1:0] read_charge;
+
+  // Write selection and issue
+  logic write_pick_valid;
+  logic [QUEUE_W-1:0] write_pick_queue;
+  gx_xreq_t write_pick_entry;
+  logic write_pick_spec;
+  logic write_pick_charged;
+  logic write_valid;
+  logic [QUEUE_W-1:0] write_queue;
+  logic [QUEUES-1:0] write_onehot;
+  logic [HASH_W-1:0] write_pick_hash;
+  gx_xreq_t write_entry;
+  logic write_drop;
+  logic write_charged;
+  logic [HASH_W-1:0] write_hash;
+  logic [HOST_W-1:0] write_host;
+  logic write_conflict;
+  logic [TRACKER_W-1:0] write_conflict_tracker;
+  logic write_ok;
+  logic [TRACKER_W-1:0] write_tracker;
+  logic [POOL-1:0] write_tracker_onehot;
+  logic write_ready;
+  logic write_issue;
+  logic write_drop_done;
+  logic write_cancel;
+  logic write_done;
+  logic write_load;
+  logic [HOSTS-1:0] write_refund;
+  logic [HOSTS-1:0] write_charge;
+
+  // Class traffic
+  logic class_read_issue;
+  logic [TRACKER_W-1:0] class_read_tracker;
+  logic [GX_CADDR_W-1:0] class_read_caddr;
+  logic class_write_issue;
+  logic [TRACKER_W-1:0] class_write_tracker;
+  logic [GX_CADDR_W-1:0] class_write_caddr;
+  logic [GX_DATA_W-1:0] class_write_data;
+  logic class_read_charge_valid;
+  logic [HOST_W-1:0] class_read_charge_host;
+  logic class_write_charge_valid;
+  logic [HOST_W-1:0] class_write_charge_host;
+
+  // AXI port
+  logic ar_room;
+  logic aw_room;
+  logic w_room;
+  logic ar_class_transfer;
+  logic aw_class_transfer;
+  logic r_valid;
+  logic [TRACKER_W-1:0] r_id;
+  logic r_error;
+  logic [GX_DATA_W-1:0] r_data;
+  logic b_valid;
+  logic [TRACKER_W-1:0] b_id;
+  logic b_error;
+  logic r_host;
+  logic b_host;
+
+  // Tracker returned to the pool
+  logic free_valid;
+  logic [HOST_W-1:0] free_host;
+  logic [TRACKER_W-1:0] free_tracker;
+
+  // Unpack per-host settings
+  always_comb begin
+    for (int h = 0; h < HOSTS; h++) begin
+      weight[h] = regs.host[h].weight;
+      tracker_min[h] = regs.host[h].tracker_min;
+      tracker_max[h] = regs.host[h].tracker_max;
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_aborted
+    assign slot_aborted[s] = slot_view[s].aborted;
+  end
+
+  // Keep one sub-queue per bank and host
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    for (genvar h = 0; h < HOSTS; h++) begin : g_host
+      localparam int unsigned Q = b * HOSTS + h;
+
+      gx_chan_subq #(
+          .DEPTH (CFG.xq_depth),
+          .HASH_W(HASH_W)
+      ) u_subq (
+          .clk(clk),
+          .rst_n(rst_n),
+          .push(xq_valid[b] && xq[b].host == GX_HOST_W'(h)),
+          .push_data(xq[b]),
+          .pop(queue_pop[Q]),
+          .head_valid(head_valid[Q]),
+          .head(head[Q]),
+          .head_hash(head_hash[Q]),
+          .next_valid(next_valid[Q]),
+          .next(next[Q]),
+          .next_hash(next_hash[Q])
+      );
+    end
+  end
+
+  assign queue_pop = ({QUEUES{read_done}} & read_onehot) | ({QUEUES{write_done}} & write_onehot);
+
+  // Track head status
+  gx_chan_heads #(
+      .CFG(CFG),
+      .HASH_W(HASH_W)
+  ) u_heads (
+      .clk(clk),
+      .rst_n(rst_n),
+      .head_valid(head_valid),
+      .head(head),
+      .next_valid(next_valid),
+      .next(next),
+      .head_hash(head_hash),
+      .next_hash(next_hash),
+      .queue_pop(queue_pop),
+      .slot_view(slot_view),
+      .hint(hint),
+      .token_count(token_count),
+      .read_valid(read_valid),
+      .read_onehot(read_onehot),
+      .read_kind(read_entry.kind),
+      .read_move(read_move),
+      .read_host(read_host),
+      .write_valid(write_valid),
+      .write_onehot(write_onehot),
+      .write_drop(write_drop),
+      .read_wait(read_cancel && read_conflict),
+      .read_wait_tracker(read_conflict_tracker),
+      .write_wait(write_cancel && write_conflict),
+      .write_wait_tracker(write_conflict_tracker),
+      .r_done(r_host),
+      .r_id(r_id),
+      .b_done(b_host),
+      .b_id(b_id),
+      .read_cand_valid(read_cand_valid),
+      .read_cand_entry(read_cand_entry),
+      .read_cand_spec(read_cand_spec),
+      .read_cand_charged(read_cand_charged),
+      .read_cand_hash(read_cand_hash),
+      .write_cand_valid(write_cand_valid),
+      .write_cand_entry(write_cand_entry),
+      .write_cand_spec(write_cand_spec),
+      .write_cand_charged(write_cand_charged),
+      .write_cand_hash(write_cand_hash),
+      .held_waiting(held_waiting)
+  );
+
+  // Charge table traffic and return cancelled grants
+  always_comb begin
+    read_charge  = '0;
+    write_charge = '0;
+    read_refund  = '0;
+    write_refund = '0;
+    if (class_read_charge_valid) begin
+      read_charge[class_read_charge_host] = 1'b1;
+    end
+    if (class_write_charge_valid) begin
+      write_charge[class_write_charge_host] = 1'b1;
+    end
+    if (read_cancel && read_charged) begin
+      read_refund[read_host] = 1'b1;
+    end
+    if (write_cancel && write_charged) begin
+      write_refund[write_host] = 1'b1;
+    end
+  end
+
+  // Pick a read head
+  gx_chan_select #(
+      .CFG(CFG),
+      .HASH_W(HASH_W)
+  ) u_read_select (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cand_valid(read_cand_valid),
+      .cand_entry(read_cand_entry),
+      .cand_spec(read_cand_spec),
+      .cand_charged(read_cand_charged),
+      .cand_hash(read_cand_hash),
+      .weight(weight),
+      .load(read_load),
+      .refund(read_refund),
+      .charge(read_charge),
+      .pick_valid(read_pick_valid),
+      .pick_queue(read_pick_queue),
+      .pick_entry(read_pick_entry),
+      .pick_spec(read_pick_spec),
+      .pick_charged(read_pick_charged),
+      .pick_hash(read_pick_hash)
+  );
+
+  // Issue the read head, or move a token to the copy-read queue
+  // A head that meets an older access of its line, or whose host has no
+  // tracker, goes back to its sub-queue. One that loses the address port to
+  // class traffic waits in place.
+  assign read_host = HOST_W'(read_entry.host);
+  assign read_is_token = (read_entry.kind == GX_XQ_TOKEN);
+  assign read_want = read_valid && !read_is_token;
+  assign read_move = read_valid && read_is_token && !read_conflict;
+  assign read_issue = read_want && !read_conflict && read_ok && ar_room && !class_read_issue;
+  assign read_cancel = read_valid && (read_conflict || (read_want && !read_ok));
+  assign read_done = read_move || read_issue;
+  assign read_load = read_pick_valid
+      && (!read_valid || read_done || (read_cancel && !read_pick_spec));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+      read_queue <= '0;
+      read_onehot <= '0;
+      read_entry <= '0;
+      read_charged <= 1'b0;
+      read_hash <= '0;
+    end else if (read_load) begin
+      read_valid <= 1'b1;
+      read_queue <= read_pick_queue;
+      read_onehot <= QUEUES'(1) << read_pick_queue;
+      read_entry <= read_pick_entry;
+      read_charged <= read_pick_charged;
+      read_hash <= read_pick_hash;
+    end else if (read_done || read_cancel) begin
+      read_valid <= 1'b0;
+    end
+  end
+
+  // Pick a write head
+  gx_chan_select #(
+      .CFG(CFG),
+      .HASH_W(HASH_W)
+  ) u_write_select (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cand_valid(write_cand_valid),
+      .cand_entry(write_cand_entry),
+      .cand_spec(write_cand_spec),
+      .cand_charged(write_cand_charged),
+      .cand_hash(write_cand_hash),
+      .weight(weight),
+      .load(write_load),
+      .refund(write_refund),
+      .charge(write_charge),
+      .pick_valid(write_pick_valid),
+      .pick_queue(write_pick_queue),
+      .pick_entry(write_pick_entry),
+      .pick_spec(write_pick_spec),
+      .pick_charged(write_pick_charged),
+      .pick_hash(write_pick_hash)
+  );
+
+  // Issue the write head, or drop it
+  // Dropped halves take a tracker too, so they complete through the same
+  // path as every other host access.
+  assign write_host = HOST_W'(write_entry.host);
+  assign write_issue = write_valid && !write_drop && !write_conflict && write_ok && aw_room
+      && w_room && wdb_read_grant[write_host] && !class_write_issue;
+  assign write_drop_done = write_valid && write_drop && write_ok;
+  assign write_cancel = write_valid && ((!write_drop && write_conflict) || !write_ok);
+  assign write_done = write_issue || write_drop_done;
+  assign write_load = write_pick_valid
+      && (!write_valid || write_done || (write_cancel && !write_pick_spec));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid <= 1'b0;
+      write_queue <= '0;
+      write_onehot <= '0;
+      write_entry <= '0;
+      write_drop <= 1'b0;
+      write_charged <= 1'b0;
+      write_hash <= '0;
+    end else if (write_load) begin
+      write_valid <= 1'b1;
+      write_queue <= write_pick_queue;
+      write_onehot <= QUEUES'(1) << write_pick_queue;
+      write_entry <= write_pick_entry;
+      write_drop <= !write_pick_charged;
+      write_charged <= write_pick_charged;
+      write_hash <= write_pick_hash;
+    end else if (write_done || write_cancel) begin
+      write_valid <= 1'b0;
+    end
+  end
+
+  assign wdb_read_valid = write_valid && !write_drop;
+  assign wdb_read_host  = write_entry.host;
+  assign wdb_read_index = write_entry.wdb_index;
+
+  // Allocate host trackers
+  gx_chan_pool #(
+      .CFG(CFG)
+  ) u_pool (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tracker_min(tracker_min),
+      .tracker_max(tracker_max),
+      .read_want(read_want),
+      .read_host(read_host),
+      .read_ok(read_ok),
+      .read_tracker(read_tracker),
+      .read_onehot(read_tracker_onehot),
+      .read_ready(read_ready),
+      .read_take(read_issue),
+      .write_want(write_valid),
+      .write_host(write_host),
+      .write_ok(write_ok),
+      .write_tracker(write_tracker),
+      .write_onehot(write_tracker_onehot),
+      .write_ready(write_ready),
+      .write_take(write_done),
+      .free_valid(free_valid),
+      .free_host(free_host),
+      .free_tracker(free_tracker),
+      .hint(hint)
+  );
+
+  gx_chan_tracker #(
+      .CFG(CFG),
+      .HASH_W(HASH_W)
+  ) u_tracker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_check_host(read_host),
+      .read_check_hash(read_hash),
+      .read_conflict(read_conflict),
+      .read_conflict_tracker(read_conflict_tracker),
+      .write_check_host(write_host),
+      .write_check_hash(write_hash),
+      .write_conflict(write_conflict),
+      .write_conflict_tracker(write_conflict_tracker),
+      .read_prepare(read_ready),
+      .read_alloc(read_issue),
+      .read_tracker(read_tracker),
+      .read_onehot(read_tracker_onehot),
+      .read_host(read_host),
+      .read_hash(read_hash),
+      .read_tag(read_entry.tag),
+      .read_epoch(read_entry.epoch),
+      .read_caddr(read_entry.caddr),
+      .write_prepare(write_ready),
+      .write_alloc(write_done),
+      .write_drop(write_drop),
+      .write_tracker(write_tracker),
+      .write_onehot(write_tracker_onehot),
+      .write_host(write_host),
+      .write_hash(write_hash),
+      .write_tag(write_entry.tag),
+      .write_epoch(write_entry.epoch),
+      .write_pair(write_entry.pair),
+      .write_caddr(write_entry.caddr),
+      .r_accept(axi_rsp.r_valid && axi_req.r_ready),
+      .r_accept_id(TRACKER_W'(axi_rsp.r.id)),
+      .b_accept(axi_rsp.b_valid && axi_req.b_ready),
+      .b_accept_id(TRACKER_W'(axi_rsp.b.id)),
+      .r_valid(r_host),
+      .r_id(r_id),
+      .r_error(r_error),
+      .r_data(r_data),
+      .b_valid(b_host),
+      .b_id(b_id),
+      .b_error(b_error),
+      .cpl_valid(cpl_valid),
+      .cpl(cpl),
+      .cpl_ready(cpl_ready),
+      .free_valid(free_valid),
+      .free_host(free_host),
+      .free_tracker(free_tracker),
+      .epoch_done(epoch_done),
+      .fault_valid(fault_valid),
+      .fault(fault)
+  );
+
+  // Schedule class traffic
+  gx_chan_class #(
+      .CFG (CFG),
+      .NEAR(NEAR)
+  ) u_class (
+      .clk(clk),
+      .rst_n(rst_n),
+      .class_share(regs.class_share),
+      .creq_valid(creq_valid),
+      .creq_ready(creq_ready),
+      .creq(creq),
+      .token_push(read_move),
+      .token_caddr(read_entry.caddr),
+      .token_slot(read_entry.slot),
+      .token_line(read_entry.line),
+      .token_count(token_count),
+      .slot_aborted(slot_aborted),
+      .held_waiting(held_waiting),
+      .ar_room(ar_room),
+      .aw_room(aw_room),
+      .w_room(w_room),
+      .read_issue(class_read_issue),
+      .read_tracker(class_read_tracker),
+      .read_caddr(class_read_caddr),
+      .write_issue(class_write_issue),
+      .write_tracker(class_write_tracker),
+      .write_caddr(class_write_caddr),
+      .write_data(class_write_data),
+      .ar_transfer(ar_class_transfer),
+      .aw_transfer(aw_class_transfer),
+      .read_charge_valid(class_read_charge_valid),
+      .read_charge_host(class_read_charge_host),
+      .write_charge_valid(class_write_charge_valid),
+      .write_charge_host(class_write_charge_host),
+      .r_valid(r_valid && !r_host),
+      .r_id(r_id),
+      .r_error(r_error),
+      .r_data(r_data),
+      .b_valid(b_valid && !b_host),
+      .b_id(b_id),
+      .b_error(b_error),
+      .cres_valid(cres_valid),
+      .cres(cres)
+  );
+
+  // Drive the AXI4 port
+  gx_chan_axi #(
+      .CFG(CFG),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_axi (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ar_push(class_read_issue || read_issue),
+      .ar_id(class_read_issue ? class_read_tracker : read_tracker),
+      .ar_caddr(class_read_issue ? class_read_caddr : read_entry.caddr),
+      .ar_room(ar_room),
+      .aw_push(class_write_issue || write_issue),
+      .aw_id(class_write_issue ? class_write_tracker : write_tracker),
+      .aw_caddr(class_write_issue ? class_write_caddr : write_entry.caddr),
+      .aw_class(class_write_issue),
+      .aw_class_data(class_write_data),
+      .aw_host(write_host),
+      .wdb_read_data(wdb_read_data),
+      .aw_room(aw_room),
+      .w_room(w_room),
+      .ar_class_transfer(ar_class_transfer),
+      .aw_class_transfer(aw_class_transfer),
+      .r_valid(r_valid),
+      .r_id(r_id),
+      .r_error(r_error),
+      .r_data(r_data),
+      .b_valid(b_valid),
+      .b_id(b_id),
+      .b_error(b_error),
+      .axi_req(axi_req),
+      .axi_rsp(axi_rsp)
+  );
+
+  assign r_host = r_valid && 32'(r_id) < POOL;
+  assign b_host = b_valid && 32'(b_id) < POOL;
+
+  // Return sub-queue credits and report held halves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xq_release <= '0;
+      held_done_valid <= 1'b0;
+      held_done_slot <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int h = 0; h < HOSTS; h++) begin
+          xq_release[b][h] <= queue_pop[b*HOSTS+h];
+        end
+      end
+      held_done_valid <= write_done && write_entry.held;
+      if (write_done && write_entry.held) begin
+        held_done_slot <= write_entry.slot;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_one_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) !(class_read_issue && read_issue));
+
+  a_one_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) !(class_write_issue && write_issue));
+
+  a_wdb_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) write_issue |-> wdb_read_grant[write_host]);
+
+  a_wdb_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wdb_read_valid && !wdb_read_grant[write_host] && !write_cancel
+    |=> wdb_read_valid && $stable(
+      {wdb_read_host, wdb_read_index}
+  ));
+
+  a_sides_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_valid && write_valid |-> read_queue != write_queue);
+
+  a_read_head_in_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_valid |-> head_valid[read_queue] && head[read_queue] == read_entry);
+
+  a_write_head_in_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid |-> head_valid[write_queue] && head[write_queue] == write_entry);
+
+  a_drop_is_destination :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && write_drop |-> write_entry.held && write_entry.dest);
+
+  a_release_one_per_side :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(queue_pop) <= 2);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_xq_checks
+    a_xq_host_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) xq_valid[b] |-> 32'(xq[b].host) < HOSTS);
+  end
+`endif
+
+endmodule

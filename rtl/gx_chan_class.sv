@@ -1,0 +1,576 @@
+// Channel class traffic
+
+module gx_chan_class
+  import gx_pkg::*;
+#(
+    parameter gx_cfg_t CFG = GX_CFG_LARGE,
+    parameter bit NEAR = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [12:0] class_share,
+
+    // Class ports
+    input  logic     [CFG.banks+1:0] creq_valid,
+    output logic     [CFG.banks+1:0] creq_ready,
+    input  gx_creq_t [CFG.banks+1:0] creq,
+
+    // Copy reads from tokens
+    input  logic                                   token_push,
+    input  logic [                 GX_CADDR_W-1:0] token_caddr,
+    input  logic [                  GX_SLOT_W-1:0] token_slot,
+    input  logic [                  GX_LINE_W-1:0] token_line,
+    output logic [$clog2(CFG.class_depth + 1)-1:0] token_count,
+
+    // Slot state
+    input logic [CFG.slots-1:0] slot_aborted,
+    input logic [CFG.slots-1:0] held_waiting,
+
+    // Issue into the AXI queues
+    input  logic                             ar_room,
+    input  logic                             aw_room,
+    input  logic                             w_room,
+    output logic                             read_issue,
+    output logic [gx_log2(CFG.trackers)-1:0] read_tracker,
+    output logic [           GX_CADDR_W-1:0] read_caddr,
+    output logic                             write_issue,
+    output logic [gx_log2(CFG.trackers)-1:0] write_tracker,
+    output logic [           GX_CADDR_W-1:0] write_caddr,
+    output logic [            GX_DATA_W-1:0] write_data,
+
+    // Class transfers accepted by the subordinate
+    input logic ar_transfer,
+    input logic aw_transfer,
+
+    // Table traffic charged to a host
+    output logic                          read_charge_valid,
+    output logic [gx_log2(CFG.hosts)-1:0] read_charge_host,
+    output logic                          write_charge_valid,
+    output logic [gx_log2(CFG.hosts)-1:0] write_charge_host,
+
+    // Responses for class trackers
+    input logic                             r_valid,
+    input logic [gx_log2(CFG.trackers)-1:0] r_id,
+    input logic                             r_error,
+    input logic [            GX_DATA_W-1:0] r_data,
+    input logic                             b_valid,
+    input logic [gx_log2(CFG.trackers)-1:0] b_id,
+    input logic                             b_error,
+
+    output logic     cres_valid,
+    output gx_cres_t cres
+);
+
+  localparam int unsigned PORTS = CFG.banks + 2;
+  localparam int unsigned MIGRATE_PORT = CFG.banks;
+  localparam int unsigned PORT_W = $clog2(PORTS);
+  localparam int unsigned HOST_W = gx_log2(CFG.hosts);
+  localparam int unsigned TRACKER_W = gx_log2(CFG.trackers);
+  localparam int unsigned TABLE = CFG.table_trackers;
+  localparam int unsigned COPY = CFG.copy_trackers;
+  localparam int unsigned CLASS = TABLE + COPY;
+  localparam int unsigned POOL = CFG.trackers - CLASS;
+  localparam int unsigned CLASS_W = gx_log2(CLASS);
+  localparam int unsigned SOURCE_W = GX_SOURCE_W - 2;
+  localparam int unsigned SLOT_INDEX_W = gx_log2(CFG.slots);
+  localparam int unsigned STARVE_W = 4;
+  localparam logic [STARVE_W-1:0] STARVE_LIMIT = '1;
+
+  typedef struct packed {
+    logic [GX_CADDR_W-1:0] caddr;
+    logic [GX_SLOT_W-1:0]  slot;
+    logic [GX_LINE_W-1:0]  line;
+  } token_t;
+
+  typedef struct packed {
+    gx_ckind_e kind;
+    gx_src_unit_e unit;
+    logic [SOURCE_W-1:0] source;
+  } class_info_t;
+
+  typedef struct packed {
+    gx_ckind_e kind;
+    logic [GX_CADDR_W-1:0] caddr;
+    gx_src_unit_e unit;
+    logic [SOURCE_W-1:0] source;
+    logic charge_valid;
+    logic [GX_HOST_W-1:0] charge_host;
+  } port_request_t;
+
+  typedef enum logic {
+    GROUP_TABLE = 1'b0,
+    GROUP_COPY  = 1'b1
+  } group_e;
+
+  logic [CLASS-1:0] class_free;
+  class_info_t class_info[CLASS];
+  logic [CLASS-1:0] b_done;
+  logic [CLASS-1:0] b_failed;
+  logic pending_read;
+  logic pending_write;
+  group_e last_read_group;
+  group_e last_write_group;
+  logic drop_valid;
+  logic [GX_SLOT_W-1:0] drop_slot;
+  logic [GX_LINE_W-1:0] drop_line;
+  logic [STARVE_W-1:0] starve_count;
+
+  logic read_allow;
+  logic write_allow;
+  logic token_valid;
+  logic token_pop;
+  token_t token_head;
+  logic token_ready;
+  logic token_aborted;
+  logic token_drop;
+
+  logic [PORTS-1:0] table_port;
+  logic [PORTS-1:0] table_read_request;
+  logic [PORTS-1:0] table_write_request;
+  logic [PORTS-1:0] read_grant;
+  logic [PORT_W-1:0] read_port;
+  logic read_port_valid;
+  logic [PORTS-1:0] write_grant;
+  port_request_t read_request;
+  port_request_t write_request;
+  logic [GX_DATA_W-1:0] write_port_data;
+  logic [PORT_W-1:0] write_port;
+  logic write_port_valid;
+
+  logic table_any;
+  logic table_two;
+  logic copy_any;
+  logic copy_two;
+  logic [CLASS_W-1:0] table_low;
+  logic [CLASS_W-1:0] table_high;
+  logic [CLASS_W-1:0] copy_low;
+  logic [CLASS_W-1:0] copy_high;
+
+  logic read_gate;
+  logic copy_read_request;
+  logic table_read_ok;
+  logic copy_read_ok;
+  logic read_pick_copy;
+  logic read_pick_table;
+  logic [CLASS_W-1:0] read_class;
+
+  logic write_gate;
+  logic copy_write_request;
+  logic table_write_ok;
+  logic copy_write_ok;
+  logic write_pick_copy;
+  logic write_pick_table;
+  logic [CLASS_W-1:0] write_class;
+
+  logic [CLASS_W-1:0] r_class;
+  logic [CLASS_W-1:0] b_class;
+  logic b_any;
+  logic [CLASS_W-1:0] b_pick;
+  logic send_r;
+  logic send_b;
+  logic send_drop;
+
+  if (TABLE < 1 || COPY < 1) begin : g_class_check
+    $error("gx_chan_class: both class groups need trackers");
+  end
+
+  // Pace class traffic
+  gx_share_limiter #(
+      .SHARE_W(13),
+      .WINDOW_LOG2(12)
+  ) u_read_limiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .share(class_share),
+      .transfer(ar_transfer),
+      .allow(read_allow)
+  );
+
+  gx_share_limiter #(
+      .SHARE_W(13),
+      .WINDOW_LOG2(12)
+  ) u_write_limiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .share(class_share),
+      .transfer(aw_transfer),
+      .allow(write_allow)
+  );
+
+  // Queue copy reads
+  gx_fifo #(
+      .T(token_t),
+      .DEPTH(CFG.class_depth)
+  ) u_token_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(token_push),
+      .push_ready(token_ready),
+      .push_data('{caddr: token_caddr, slot: token_slot, line: token_line}),
+      .pop_valid(token_valid),
+      .pop_ready(token_pop),
+      .pop_data(token_head),
+      .count(token_count)
+  );
+
+  assign token_aborted = slot_aborted[SLOT_INDEX_W'(token_head.slot)];
+  assign token_drop = token_valid && token_aborted && !drop_valid;
+  assign copy_read_request = token_valid && !token_aborted;
+
+  // Find table and list requests
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      table_port[p] = NEAR && (p != MIGRATE_PORT);
+      table_read_request[p] = table_port[p] && creq_valid[p]
+          && (creq[p].kind == GX_CLS_TABLE_READ || creq[p].kind == GX_CLS_LIST_READ);
+      table_write_request[p] = table_port[p] && creq_valid[p]
+          && (creq[p].kind == GX_CLS_TABLE_WRITE || creq[p].kind == GX_CLS_LIST_WRITE);
+    end
+  end
+
+  assign copy_write_request = creq_valid[MIGRATE_PORT]
+      && creq[MIGRATE_PORT].kind == GX_CLS_COPY_WRITE;
+
+  // Select the granted port requests
+  always_comb begin
+    read_request = '0;
+    write_request = '0;
+    write_port_data = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (read_port == PORT_W'(p)) begin
+        read_request = '{
+            kind: creq[p].kind,
+            caddr: creq[p].caddr,
+            unit: creq[p].unit,
+            source: creq[p].source,
+            charge_valid: creq[p].charge_valid,
+            charge_host: creq[p].charge_host
+        };
+      end
+      if (write_port == PORT_W'(p)) begin
+        write_request = '{
+            kind: creq[p].kind,
+            caddr: creq[p].caddr,
+            unit: creq[p].unit,
+            source: creq[p].source,
+            charge_valid: creq[p].charge_valid,
+            charge_host: creq[p].charge_host
+        };
+        write_port_data = creq[p].data;
+      end
+    end
+  end
+
+  gx_rr_arb #(
+      .N(PORTS)
+  ) u_read_port_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(table_read_request),
+      .advance(read_issue && read_pick_table),
+      .grant(read_grant),
+      .grant_index(read_port),
+      .grant_valid(read_port_valid)
+  );
+
+  gx_rr_arb #(
+      .N(PORTS)
+  ) u_write_port_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(table_write_request),
+      .advance(write_issue && write_pick_table),
+      .grant(write_grant),
+      .grant_index(write_port),
+      .grant_valid(write_port_valid)
+  );
+
+  // Find free class trackers, lowest for reads and highest for writes
+  always_comb begin
+    table_low  = '0;
+    table_high = '0;
+    copy_low   = '0;
+    copy_high  = '0;
+    for (int c = TABLE - 1; c >= 0; c--) begin
+      if (class_free[c]) begin
+        table_low = CLASS_W'(c);
+      end
+    end
+    for (int c = 0; c < TABLE; c++) begin
+      if (class_free[c]) begin
+        table_high = CLASS_W'(c);
+      end
+    end
+    for (int c = CLASS - 1; c >= TABLE; c--) begin
+      if (class_free[c]) begin
+        copy_low = CLASS_W'(c);
+      end
+    end
+    for (int c = TABLE; c < CLASS; c++) begin
+      if (class_free[c]) begin
+        copy_high = CLASS_W'(c);
+      end
+    end
+  end
+
+  assign table_any = (class_free[TABLE-1:0] != '0);
+  assign table_two = table_any && (table_low != table_high);
+  assign copy_any = (class_free[CLASS-1:TABLE] != '0);
+  assign copy_two = copy_any && (copy_low != copy_high);
+
+  // Arbitrate class reads
+  // Table and copy traffic alternate, and a copy read of a slot with a held
+  // write waiting goes first, so a held write never waits behind table reads.
+  // One class transfer per direction waits for acceptance at a time, because
+  // the limiter pays for it only then. Reads also stop while a write response
+  // has waited too long, since read data takes the broadcast first.
+  assign read_gate = read_allow && !pending_read && ar_room && (starve_count != STARVE_LIMIT);
+  assign table_read_ok = read_port_valid && table_any;
+  assign copy_read_ok = copy_read_request && copy_any;
+  assign read_pick_copy = copy_read_ok
+      && (!table_read_ok || held_waiting[SLOT_INDEX_W'(token_head.slot)] || last_read_group == GROUP_TABLE);
+  assign read_pick_table = table_read_ok && !read_pick_copy;
+  assign read_issue = read_gate && (read_pick_copy || read_pick_table);
+  assign read_class = read_pick_copy ? copy_low : table_low;
+  assign read_tracker = TRACKER_W'(POOL) + TRACKER_W'(read_class);
+  assign read_caddr = read_pick_copy ? token_head.caddr : read_request.caddr;
+  assign token_pop = (read_issue && read_pick_copy) || token_drop;
+
+  assign read_charge_valid = read_issue && read_pick_table && read_request.charge_valid;
+  assign read_charge_host = HOST_W'(read_request.charge_host);
+
+  // Arbitrate class writes
+  // Reads take the lowest free tracker of a group and writes the highest, so
+  // a write shares a group with a read only when two are free.
+  assign write_gate = write_allow && !pending_write && aw_room && w_room;
+  assign table_write_ok = write_port_valid
+      && (read_issue && read_pick_table ? table_two : table_any);
+  assign copy_write_ok = copy_write_request && (read_issue && read_pick_copy ? copy_two : copy_any);
+  assign write_pick_copy = copy_write_ok && (!table_write_ok || last_write_group == GROUP_TABLE);
+  assign write_pick_table = table_write_ok && !write_pick_copy;
+  assign write_issue = write_gate && (write_pick_copy || write_pick_table);
+  assign write_class = write_pick_copy ? copy_high : table_high;
+  assign write_tracker = TRACKER_W'(POOL) + TRACKER_W'(write_class);
+  assign write_caddr = write_pick_copy ? creq[MIGRATE_PORT].caddr : write_request.caddr;
+  assign write_data = write_pick_copy ? creq[MIGRATE_PORT].data : write_port_data;
+
+  assign write_charge_valid = write_issue && write_pick_table && write_request.charge_valid;
+  assign write_charge_host = HOST_W'(write_request.charge_host);
+
+  // Accept the granted port requests
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      creq_ready[p] = (read_issue && read_pick_table && read_port == PORT_W'(p))
+          || (write_issue && write_pick_table && write_port == PORT_W'(p))
+          || (write_issue && write_pick_copy && p == MIGRATE_PORT);
+    end
+  end
+
+  // Pick the response to broadcast
+  assign r_class = CLASS_W'(r_id - TRACKER_W'(POOL));
+  assign b_class = CLASS_W'(b_id - TRACKER_W'(POOL));
+
+  always_comb begin
+    b_pick = '0;
+    for (int c = CLASS - 1; c >= 0; c--) begin
+      if (b_done[c]) begin
+        b_pick = CLASS_W'(c);
+      end
+    end
+  end
+
+  assign b_any = (b_done != '0);
+  assign send_r = r_valid;
+  assign send_b = !send_r && b_any;
+  assign send_drop = !send_r && !send_b && drop_valid;
+
+  // Update class tracker state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_free <= '1;
+      b_done <= '0;
+      b_failed <= '0;
+      pending_read <= 1'b0;
+      pending_write <= 1'b0;
+      last_read_group <= GROUP_TABLE;
+      last_write_group <= GROUP_TABLE;
+      drop_valid <= 1'b0;
+      drop_slot <= '0;
+      drop_line <= '0;
+      starve_count <= '0;
+    end else begin
+      for (int c = 0; c < CLASS; c++) begin
+        if (read_issue && read_class == CLASS_W'(c)) begin
+          class_free[c] <= 1'b0;
+        end else if (write_issue && write_class == CLASS_W'(c)) begin
+          class_free[c] <= 1'b0;
+        end else if ((send_r && r_class == CLASS_W'(c)) || (send_b && b_pick == CLASS_W'(c))) begin
+          class_free[c] <= 1'b1;
+        end
+        if (b_valid && b_class == CLASS_W'(c)) begin
+          b_done[c]   <= 1'b1;
+          b_failed[c] <= b_error;
+        end else if (send_b && b_pick == CLASS_W'(c)) begin
+          b_done[c] <= 1'b0;
+        end
+      end
+
+      if (read_issue) begin
+        pending_read <= 1'b1;
+        last_read_group <= read_pick_copy ? GROUP_COPY : GROUP_TABLE;
+      end else if (ar_transfer) begin
+        pending_read <= 1'b0;
+      end
+      if (write_issue) begin
+        pending_write <= 1'b1;
+        last_write_group <= write_pick_copy ? GROUP_COPY : GROUP_TABLE;
+      end else if (aw_transfer) begin
+        pending_write <= 1'b0;
+      end
+
+      if (token_drop) begin
+        drop_valid <= 1'b1;
+        drop_slot  <= token_head.slot;
+        drop_line  <= token_head.line;
+      end else if (send_drop) begin
+        drop_valid <= 1'b0;
+      end
+
+      // Count cycles a write response waits behind read data
+      // Read data cannot wait, so write responses could otherwise starve when
+      // the share lets class reads run every cycle.
+      if (send_b || !b_any) begin
+        starve_count <= '0;
+      end else if (starve_count != STARVE_LIMIT) begin
+        starve_count <= starve_count + STARVE_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CLASS; c++) begin
+      if (read_issue && read_class == CLASS_W'(c)) begin
+        if (read_pick_copy) begin
+          class_info[c] <= '{
+              kind: GX_CLS_COPY_READ,
+              unit: GX_SRC_MIGRATE,
+              source: SOURCE_W'({token_head.slot, token_head.line})
+          };
+        end else begin
+          class_info[c] <= '{
+              kind: read_request.kind,
+              unit: read_request.unit,
+              source: read_request.source
+          };
+        end
+      end else if (write_issue && write_class == CLASS_W'(c)) begin
+        if (write_pick_copy) begin
+          class_info[c] <= '{
+              kind: creq[MIGRATE_PORT].kind,
+              unit: creq[MIGRATE_PORT].unit,
+              source: creq[MIGRATE_PORT].source
+          };
+        end else begin
+          class_info[c] <= '{
+              kind: write_request.kind,
+              unit: write_request.unit,
+              source: write_request.source
+          };
+        end
+      end
+    end
+  end
+
+  // Broadcast the response
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cres_valid <= 1'b0;
+      cres <= '0;
+    end else begin
+      cres_valid <= send_r || send_b || send_drop;
+      if (send_r) begin
+        cres.kind   <= class_info[r_class].kind;
+        cres.unit   <= class_info[r_class].unit;
+        cres.source <= class_info[r_class].source;
+        cres.status <= r_error ? GX_CRES_ERROR : GX_CRES_OKAY;
+        cres.data   <= r_data;
+      end else if (send_b) begin
+        cres.kind   <= class_info[b_pick].kind;
+        cres.unit   <= class_info[b_pick].unit;
+        cres.source <= class_info[b_pick].source;
+        cres.status <= b_failed[b_pick] ? GX_CRES_ERROR : GX_CRES_OKAY;
+        cres.data   <= '0;
+      end else if (send_drop) begin
+        cres.kind   <= GX_CLS_COPY_READ;
+        cres.unit   <= GX_SRC_MIGRATE;
+        cres.source <= SOURCE_W'({drop_slot, drop_line});
+        cres.status <= GX_CRES_DROPPED;
+        cres.data   <= '0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_token_room :
+  assert property (@(posedge clk) disable iff (!rst_n) token_push |-> token_ready);
+
+  a_migrate_port_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    creq_valid[MIGRATE_PORT] |-> creq[MIGRATE_PORT].kind == GX_CLS_COPY_WRITE);
+
+  a_read_tracker_free :
+  assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> class_free[read_class]);
+
+  a_write_tracker_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_issue |-> class_free[write_class] && !(read_issue && read_class == write_class));
+
+  a_r_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r_valid |-> 32'(r_id) >= POOL && 32'(r_id) < CFG.trackers && !class_free[r_class]);
+
+  a_b_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b_valid |-> 32'(b_id) >= POOL && 32'(b_id) < CFG.trackers && !class_free[b_class]
+    && !b_done[b_class]);
+
+  a_transfer_pending_read :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_transfer |-> pending_read);
+
+  a_transfer_pending_write :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_transfer |-> pending_write);
+
+  a_read_port_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_issue && read_pick_table |-> read_grant[read_port]);
+
+  a_write_port_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_issue && write_pick_table |-> write_grant[write_port]);
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {creq_valid, token_push, ar_transfer, aw_transfer, r_valid, b_valid}
+  ));
+`endif
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port_checks
+`ifndef SYNTHESIS
+    a_creq_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      creq_valid[p] && !creq_ready[p] |=> creq_valid[p] && $stable(
+        creq[p]
+    ));
+`endif
+  end
+
+  if (!NEAR) begin : g_far_ports
+`ifndef SYNTHESIS
+    a_far_no_table_traffic :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (creq_valid & ~(PORTS'(1) << MIGRATE_PORT)) == '0);
+`endif
+  end
+
+endmodule

@@ -1,0 +1,693 @@
+// Channel host trackers
+
+module gx_chan_tracker
+  import gx_pkg::*;
+#(
+    parameter gx_cfg_t CFG = GX_CFG_LARGE,
+    parameter int unsigned HASH_W = 12
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Hazard lookups of the two issue stages
+    input  logic [   gx_log2(CFG.hosts)-1:0] read_check_host,
+    input  logic [               HASH_W-1:0] read_check_hash,
+    output logic                             read_conflict,
+    output logic [gx_log2(CFG.trackers)-1:0] read_conflict_tracker,
+    input  logic [   gx_log2(CFG.hosts)-1:0] write_check_host,
+    input  logic [               HASH_W-1:0] write_check_hash,
+    output logic                             write_conflict,
+    output logic [gx_log2(CFG.trackers)-1:0] write_conflict_tracker,
+
+    // Read issue
+    // The tracker in the issue slot is free, so its fields are written every
+    // cycle while the slot holds it, and only the issue itself is late.
+    input logic                                                         read_prepare,
+    input logic                                                         read_alloc,
+    input logic [                            gx_log2(CFG.trackers)-1:0] read_tracker,
+    input logic [CFG.trackers-CFG.table_trackers-CFG.copy_trackers-1:0] read_onehot,
+    input logic [                               gx_log2(CFG.hosts)-1:0] read_host,
+    input logic [                                           HASH_W-1:0] read_hash,
+    input logic [                                         GX_TAG_W-1:0] read_tag,
+    input logic [                                       GX_EPOCH_W-1:0] read_epoch,
+    input logic [                                       GX_CADDR_W-1:0] read_caddr,
+
+    // Write issue or drop
+    input logic                                                         write_prepare,
+    input logic                                                         write_alloc,
+    input logic                                                         write_drop,
+    input logic [                            gx_log2(CFG.trackers)-1:0] write_tracker,
+    input logic [CFG.trackers-CFG.table_trackers-CFG.copy_trackers-1:0] write_onehot,
+    input logic [                               gx_log2(CFG.hosts)-1:0] write_host,
+    input logic [                                           HASH_W-1:0] write_hash,
+    input logic [                                         GX_TAG_W-1:0] write_tag,
+    input logic [                                       GX_EPOCH_W-1:0] write_epoch,
+    input logic                                                         write_pair,
+    input logic [                                       GX_CADDR_W-1:0] write_caddr,
+
+    // Beats accepted at the AXI port this cycle, for the owner lookup
+    input logic                             r_accept,
+    input logic [gx_log2(CFG.trackers)-1:0] r_accept_id,
+    input logic                             b_accept,
+    input logic [gx_log2(CFG.trackers)-1:0] b_accept_id,
+
+    // Responses for host trackers, registered
+    input logic                             r_valid,
+    input logic [gx_log2(CFG.trackers)-1:0] r_id,
+    input logic                             r_error,
+    input logic [            GX_DATA_W-1:0] r_data,
+    input logic                             b_valid,
+    input logic [gx_log2(CFG.trackers)-1:0] b_id,
+    input logic                             b_error,
+
+    // Completions to the egress
+    output logic                    cpl_valid,
+    output gx_cpl_t                 cpl,
+    input  logic    [CFG.hosts-1:0] cpl_ready,
+
+    // Tracker returned to the pool
+    output logic                             free_valid,
+    output logic [   gx_log2(CFG.hosts)-1:0] free_host,
+    output logic [gx_log2(CFG.trackers)-1:0] free_tracker,
+
+    output logic [GX_EPOCHS-1:0][1:0] epoch_done,
+
+    output logic      fault_valid,
+    output gx_fault_t fault
+);
+
+  localparam int unsigned HOSTS = CFG.hosts;
+  localparam int unsigned HOST_W = gx_log2(HOSTS);
+  localparam int unsigned TRACKER_W = gx_log2(CFG.trackers);
+  localparam int unsigned POOL = CFG.trackers - CFG.table_trackers - CFG.copy_trackers;
+  localparam int unsigned COUNT_W = $clog2(POOL + 1);
+  localparam int unsigned POOL_W = $clog2(POOL);
+  localparam int unsigned TREE = 2 ** POOL_W;
+  localparam int unsigned EVENTS = 3;
+  localparam int unsigned LOOKUP_W = HOST_W + GX_TAG_W + GX_EPOCH_W;
+  localparam int unsigned PICK_W = 3 + GX_TAG_W;
+
+  typedef struct packed {
+    logic [HOST_W-1:0]   host;
+    logic [GX_TAG_W-1:0] tag;
+  } fault_source_t;
+
+  // Per-tracker state
+  logic [POOL-1:0] outstanding;
+  logic [POOL-1:0] is_write;
+  logic [POOL-1:0] pair;
+  logic [POOL-1:0] error;
+  logic [HOST_W-1:0] owner[POOL];
+  logic [HASH_W-1:0] hash[POOL];
+  logic [GX_TAG_W-1:0] tag[POOL];
+  logic [GX_EPOCH_W-1:0] epoch[POOL];
+  logic [TRACKER_W-1:0] link[POOL];
+
+  // Per-host completion lists
+  logic [TRACKER_W-1:0] list_head[HOSTS];
+  logic [TRACKER_W-1:0] list_tail[HOSTS];
+  logic [COUNT_W-1:0] list_count[HOSTS];
+
+  logic [POOL_W-1:0] r_index;
+  logic [POOL_W-1:0] b_index;
+  logic [POOL_W-1:0] pick_index;
+  logic [HOST_W-1:0] cpl_host;
+  logic [LOOKUP_W-1:0] r_lookup;
+  logic [LOOKUP_W-1:0] b_lookup;
+  logic [HOST_W-1:0] r_owner;
+  logic [GX_TAG_W-1:0] r_tag;
+  logic [GX_EPOCH_W-1:0] r_epoch;
+  logic [HOST_W-1:0] b_owner;
+  logic [GX_TAG_W-1:0] b_tag;
+  logic [GX_EPOCH_W-1:0] b_epoch;
+  logic pick_write;
+  logic pick_pair;
+  logic pick_error;
+  logic [GX_TAG_W-1:0] pick_tag;
+  logic [HOSTS-1:0][TRACKER_W-1:0] head_link;
+  logic [POOL-1:0] read_match;
+  logic [POOL-1:0] write_match;
+
+  logic drop_valid;
+  logic [HOST_W-1:0] drop_host;
+  logic [TRACKER_W-1:0] drop_tracker;
+  logic [EVENTS-1:0] event_valid;
+  logic [EVENTS-1:0][HOST_W-1:0] event_host;
+  logic [EVENTS-1:0][TRACKER_W-1:0] event_tracker;
+  logic [EVENTS-1:0] link_valid;
+  logic [EVENTS-1:0][TRACKER_W-1:0] link_address;
+  logic [EVENTS-1:0] pending_link_valid;
+  logic [EVENTS-1:0][TRACKER_W-1:0] pending_link_address;
+  logic [EVENTS-1:0][TRACKER_W-1:0] pending_link;
+
+  logic output_free;
+  logic [HOSTS-1:0] pick_request;
+  logic [HOSTS-1:0] pick_grant;
+  logic [HOST_W-1:0] pick_host;
+  logic pick_valid;
+  logic pick;
+  logic [TRACKER_W-1:0] pick_tracker;
+  logic taken;
+
+  logic cpl_hold;
+  logic [TRACKER_W-1:0] cpl_tracker;
+  gx_cpl_t cpl_info;
+  logic [GX_DATA_W-1:0] buffer_data;
+
+  logic r_fault_event;
+  logic b_fault_event;
+  logic r_fault_stage;
+  logic b_fault_stage;
+  fault_source_t r_fault_source;
+  fault_source_t b_fault_source;
+  logic [GX_CADDR_W-1:0] r_fault_caddr;
+  logic [GX_CADDR_W-1:0] b_fault_caddr;
+  gx_fault_t r_fault;
+  gx_fault_t b_fault;
+  logic r_fault_ready;
+  logic b_fault_ready;
+  logic r_fault_valid;
+  logic b_fault_valid;
+  logic [1:0] r_fault_count;
+  logic [1:0] b_fault_count;
+  gx_fault_t r_fault_head;
+  gx_fault_t b_fault_head;
+  logic fault_turn;
+  logic fault_pick_r;
+  logic fault_pick_b;
+
+  // Compare against outstanding accesses
+  // A tracker whose response is taken this cycle still counts. The head then
+  // goes back for one try and finds the line clear.
+  always_comb begin
+    for (int t = 0; t < POOL; t++) begin
+      read_match[t] = outstanding[t] && is_write[t] && owner[t] == read_check_host
+          && hash[t] == read_check_hash;
+      write_match[t] = outstanding[t] && owner[t] == write_check_host
+          && hash[t] == write_check_hash;
+    end
+  end
+
+  assign read_conflict  = (read_match != '0);
+  assign write_conflict = (write_match != '0);
+
+  // Report the lowest conflicting tracker
+  // A balanced tree of pairwise picks keeps this to log2 of the pool deep.
+  always_comb begin
+    logic [  TREE-1:0] read_any [POOL_W+1];
+    logic [  TREE-1:0] write_any[POOL_W+1];
+    logic [POOL_W-1:0] read_at  [POOL_W+1] [TREE];
+    logic [POOL_W-1:0] write_at [POOL_W+1] [TREE];
+    read_any[0]  = TREE'(read_match);
+    write_any[0] = TREE'(write_match);
+    for (int i = 0; i < TREE; i++) begin
+      read_at[0][i]  = POOL_W'(i);
+      write_at[0][i] = POOL_W'(i);
+    end
+    for (int level = 1; level <= POOL_W; level++) begin
+      read_any[level]  = '0;
+      write_any[level] = '0;
+      for (int i = 0; i < TREE; i++) begin
+        read_at[level][i]  = '0;
+        write_at[level][i] = '0;
+      end
+      for (int i = 0; i < (TREE >> level); i++) begin
+        read_any[level][i] = read_any[level-1][2*i] || read_any[level-1][2*i+1];
+        read_at[level][i] = read_any[level-1][2*i] ?
+            read_at[level-1][2*i] : read_at[level-1][2*i+1];
+        write_any[level][i] = write_any[level-1][2*i] || write_any[level-1][2*i+1];
+        write_at[level][i] = write_any[level-1][2*i] ?
+            write_at[level-1][2*i] : write_at[level-1][2*i+1];
+      end
+    end
+    read_conflict_tracker  = TRACKER_W'(read_at[POOL_W][0]);
+    write_conflict_tracker = TRACKER_W'(write_at[POOL_W][0]);
+  end
+
+  // Narrow the indices
+  assign r_index = POOL_W'(r_id);
+  assign b_index = POOL_W'(b_id);
+  assign pick_index = POOL_W'(pick_tracker);
+  assign cpl_host = HOST_W'(cpl.host);
+
+  // Look up the owner of an accepted beat
+  // The lookup is made on the beat as it is taken and registered with it, so
+  // the completion lists see a registered host. Every large lookup here is an
+  // AND-OR select, because the index matches one entry at most.
+  always_comb begin
+    r_lookup = '0;
+    b_lookup = '0;
+    for (int t = 0; t < POOL; t++) begin
+      r_lookup |= {owner[t], tag[t], epoch[t]} & {LOOKUP_W{r_accept_id == TRACKER_W'(t)}};
+      b_lookup |= {owner[t], tag[t], epoch[t]} & {LOOKUP_W{b_accept_id == TRACKER_W'(t)}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_accept) begin
+      {r_owner, r_tag, r_epoch} <= r_lookup;
+    end
+    if (b_accept) begin
+      {b_owner, b_tag, b_epoch} <= b_lookup;
+    end
+  end
+
+  // Read the tracker arrays
+  always_comb begin
+    logic [PICK_W-1:0] picked;
+    picked = '0;
+    for (int t = 0; t < POOL; t++) begin
+      picked |= {is_write[t], pair[t], error[t], tag[t]} & {PICK_W{pick_index == POOL_W'(t)}};
+    end
+    {pick_write, pick_pair, pick_error, pick_tag} = picked;
+  end
+
+  // Read each list head's link, forwarding a link still on its way in
+  always_comb begin
+    for (int h = 0; h < HOSTS; h++) begin
+      head_link[h] = '0;
+      for (int t = 0; t < POOL; t++) begin
+        head_link[h] |= link[t] & {TRACKER_W{POOL_W'(list_head[h]) == POOL_W'(t)}};
+      end
+      for (int i = 0; i < EVENTS; i++) begin
+        if (pending_link_valid[i] && pending_link_address[i] == list_head[h]) begin
+          head_link[h] = pending_link[i];
+        end
+      end
+    end
+  end
+
+  // Order the completion events
+  assign event_valid[0] = r_valid;
+  assign event_host[0] = r_owner;
+  assign event_tracker[0] = r_id;
+  assign event_valid[1] = b_valid;
+  assign event_host[1] = b_owner;
+  assign event_tracker[1] = b_id;
+  assign event_valid[2] = drop_valid;
+  assign event_host[2] = drop_host;
+  assign event_tracker[2] = drop_tracker;
+
+  // Register dropped halves before they join the lists
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_valid <= 1'b0;
+      drop_host <= '0;
+      drop_tracker <= '0;
+    end else begin
+      drop_valid <= write_alloc && write_drop;
+      drop_host <= write_host;
+      drop_tracker <= write_tracker;
+    end
+  end
+
+  // Pick a completion for a host that can take one
+  // The host taken this cycle is skipped. Its cpl_ready may fall after the
+  // take, and a completion presented to it next cycle would block the others.
+  assign output_free = !cpl_valid || cpl_ready[cpl_host];
+
+  always_comb begin
+    for (int h = 0; h < HOSTS; h++) begin
+      pick_request[h] = output_free && cpl_ready[h] && (list_count[h] != '0)
+          && !(taken && cpl_host == HOST_W'(h));
+    end
+  end
+
+  gx_rr_arb #(
+      .N(HOSTS)
+  ) u_pick_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(pick_request),
+      .advance(pick_valid),
+      .grant(pick_grant),
+      .grant_index(pick_host),
+      .grant_valid(pick_valid)
+  );
+
+  assign pick = pick_valid;
+  assign pick_tracker = list_head[pick_host];
+
+  // Find each event's predecessor in its host list
+  // The tail is linked even when a pick empties the list in the same cycle.
+  // That link belongs to a tracker on its way out and is never read, and the
+  // pick then stays off this path. Links are written a cycle later, to keep
+  // the predecessor search apart from the decode of 224 entries.
+  always_comb begin
+    for (int i = 0; i < EVENTS; i++) begin
+      link_valid[i]   = event_valid[i] && (list_count[event_host[i]] != '0);
+      link_address[i] = list_tail[event_host[i]];
+      for (int j = 0; j < i; j++) begin
+        if (event_valid[j] && event_host[j] == event_host[i]) begin
+          link_valid[i]   = event_valid[i];
+          link_address[i] = event_tracker[j];
+        end
+      end
+    end
+  end
+
+  // Record tracker state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      for (int t = 0; t < POOL; t++) begin
+        if (read_alloc && read_onehot[t]) begin
+          outstanding[t] <= 1'b1;
+        end else if (write_alloc && write_onehot[t]) begin
+          outstanding[t] <= !write_drop;
+        end else if ((r_valid && r_id == TRACKER_W'(t)) || (b_valid && b_id == TRACKER_W'(t))) begin
+          outstanding[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < POOL; t++) begin
+      if (read_prepare && read_onehot[t]) begin
+        is_write[t] <= 1'b0;
+        pair[t] <= 1'b0;
+        error[t] <= 1'b0;
+        owner[t] <= read_host;
+        hash[t] <= read_hash;
+        tag[t] <= read_tag;
+        epoch[t] <= read_epoch;
+      end else if (write_prepare && write_onehot[t]) begin
+        is_write[t] <= 1'b1;
+        pair[t] <= write_pair;
+        error[t] <= 1'b0;
+        owner[t] <= write_host;
+        hash[t] <= write_hash;
+        tag[t] <= write_tag;
+        epoch[t] <= write_epoch;
+      end else begin
+        if (r_valid && r_id == TRACKER_W'(t) && r_error) begin
+          error[t] <= 1'b1;
+        end
+        if (b_valid && b_id == TRACKER_W'(t) && b_error) begin
+          error[t] <= 1'b1;
+        end
+      end
+      for (int i = 0; i < EVENTS; i++) begin
+        if (pending_link_valid[i] && pending_link_address[i] == TRACKER_W'(t)) begin
+          link[t] <= pending_link[i];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_link_valid <= '0;
+      pending_link_address <= '0;
+      pending_link <= '0;
+    end else begin
+      pending_link_valid <= link_valid;
+      pending_link_address <= link_address;
+      pending_link <= event_tracker;
+    end
+  end
+
+  // Update the completion lists
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int h = 0; h < HOSTS; h++) begin
+        list_head[h]  <= '0;
+        list_tail[h]  <= '0;
+        list_count[h] <= '0;
+      end
+    end else begin
+      for (int h = 0; h < HOSTS; h++) begin
+        logic popped;
+        logic [COUNT_W-1:0] remaining;
+        logic [COUNT_W-1:0] added;
+        logic first_found;
+        logic [TRACKER_W-1:0] first;
+        logic [TRACKER_W-1:0] last;
+
+        popped = pick && pick_host == HOST_W'(h);
+        remaining = list_count[h] - COUNT_W'(popped);
+        added = '0;
+        first_found = 1'b0;
+        first = '0;
+        last = list_tail[h];
+        for (int i = 0; i < EVENTS; i++) begin
+          if (event_valid[i] && event_host[i] == HOST_W'(h)) begin
+            added += COUNT_W'(1);
+            last = event_tracker[i];
+            if (!first_found) begin
+              first = event_tracker[i];
+            end
+            first_found = 1'b1;
+          end
+        end
+
+        list_count[h] <= remaining + added;
+        list_tail[h]  <= last;
+        if (remaining == '0 && first_found) begin
+          list_head[h] <= first;
+        end else if (popped) begin
+          list_head[h] <= head_link[h];
+        end
+      end
+    end
+  end
+
+  // Present one completion
+  // A completion that the egress does not take stays put, and no new buffer
+  // read is started, so the buffer output holds its data.
+  assign cpl_hold = cpl_valid && !cpl_ready[cpl_host];
+  assign taken = cpl_valid && cpl_ready[cpl_host];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_valid <= 1'b0;
+      cpl_info <= '0;
+      cpl_tracker <= '0;
+    end else if (!cpl_hold) begin
+      cpl_valid <= pick;
+      if (pick) begin
+        cpl_tracker <= pick_tracker;
+        cpl_info.op <= pick_write ? GX_OP_WRITE : GX_OP_READ;
+        cpl_info.host <= GX_HOST_W'(pick_host);
+        cpl_info.tag <= pick_tag;
+        cpl_info.pair <= pick_pair;
+        cpl_info.status <= pick_error ? GX_STATUS_MEM_ERROR : GX_STATUS_OKAY;
+        cpl_info.data <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    cpl = cpl_info;
+    cpl.data = (cpl_info.op == GX_OP_READ) ? buffer_data : '0;
+  end
+
+  assign free_valid = taken;
+  assign free_host = cpl_host;
+  assign free_tracker = cpl_tracker;
+
+  // Store read data
+  gx_ram_1r1w #(
+      .WIDTH(GX_DATA_W),
+      .DEPTH(POOL),
+      .WRITE_EN_W(1)
+  ) u_buffer (
+      .clk(clk),
+      .read_enable(pick && !pick_write),
+      .read_address(pick_index),
+      .read_data(buffer_data),
+      .write_enable(r_valid),
+      .write_address(r_index),
+      .write_data(r_data)
+  );
+
+  // Count completed halves by epoch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_done <= '0;
+    end else begin
+      for (int e = 0; e < GX_EPOCHS; e++) begin
+        epoch_done[e] <= 2'(r_valid && r_epoch == GX_EPOCH_W'(e))
+            + 2'(b_valid && b_epoch == GX_EPOCH_W'(e))
+            + 2'(write_alloc && write_drop && write_epoch == GX_EPOCH_W'(e));
+      end
+    end
+  end
+
+  // Look up addresses for the fault log
+  assign r_fault_event = r_valid && r_error;
+  assign b_fault_event = b_valid && b_error;
+
+  gx_ram_1r1w #(
+      .WIDTH(GX_CADDR_W),
+      .DEPTH(POOL),
+      .WRITE_EN_W(1)
+  ) u_read_address (
+      .clk(clk),
+      .read_enable(r_fault_event),
+      .read_address(r_index),
+      .read_data(r_fault_caddr),
+      .write_enable(read_alloc),
+      .write_address(POOL_W'(read_tracker)),
+      .write_data(read_caddr)
+  );
+
+  gx_ram_1r1w #(
+      .WIDTH(GX_CADDR_W),
+      .DEPTH(POOL),
+      .WRITE_EN_W(1)
+  ) u_write_address (
+      .clk(clk),
+      .read_enable(b_fault_event),
+      .read_address(b_index),
+      .read_data(b_fault_caddr),
+      .write_enable(write_alloc && !write_drop),
+      .write_address(POOL_W'(write_tracker)),
+      .write_data(write_caddr)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_fault_stage  <= 1'b0;
+      b_fault_stage  <= 1'b0;
+      r_fault_source <= '0;
+      b_fault_source <= '0;
+    end else begin
+      r_fault_stage <= r_fault_event;
+      b_fault_stage <= b_fault_event;
+      if (r_fault_event) begin
+        r_fault_source <= '{host: r_owner, tag: r_tag};
+      end
+      if (b_fault_event) begin
+        b_fault_source <= '{host: b_owner, tag: b_tag};
+      end
+    end
+  end
+
+  assign r_fault = '{
+          code: GX_FAULT_HOST_MEM,
+          host: GX_HOST_W'(r_fault_source.host),
+          tag: r_fault_source.tag,
+          info: {r_fault_caddr, GX_LINE_OFFSET_W'(0)}
+      };
+  assign b_fault = '{
+          code: GX_FAULT_HOST_MEM,
+          host: GX_HOST_W'(b_fault_source.host),
+          tag: b_fault_source.tag,
+          info: {b_fault_caddr, GX_LINE_OFFSET_W'(0)}
+      };
+
+  // Queue faults of each direction
+  // A fault that finds its queue full is not logged. The host still gets
+  // MEM_ERROR in its response.
+  gx_fifo #(
+      .T(gx_fault_t),
+      .DEPTH(2)
+  ) u_r_fault_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(r_fault_stage),
+      .push_ready(r_fault_ready),
+      .push_data(r_fault),
+      .pop_valid(r_fault_valid),
+      .pop_ready(fault_pick_r),
+      .pop_data(r_fault_head),
+      .count(r_fault_count)
+  );
+
+  gx_fifo #(
+      .T(gx_fault_t),
+      .DEPTH(2)
+  ) u_b_fault_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(b_fault_stage),
+      .push_ready(b_fault_ready),
+      .push_data(b_fault),
+      .pop_valid(b_fault_valid),
+      .pop_ready(fault_pick_b),
+      .pop_data(b_fault_head),
+      .count(b_fault_count)
+  );
+
+  // Alternate the two queues onto the fault port
+  assign fault_pick_r = r_fault_valid && (!b_fault_valid || !fault_turn);
+  assign fault_pick_b = b_fault_valid && !fault_pick_r;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_valid <= 1'b0;
+      fault <= '0;
+      fault_turn <= 1'b0;
+    end else begin
+      fault_valid <= fault_pick_r || fault_pick_b;
+      if (fault_pick_r) begin
+        fault <= r_fault_head;
+        fault_turn <= 1'b1;
+      end else if (fault_pick_b) begin
+        fault <= b_fault_head;
+        fault_turn <= 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Accept responses only for accesses in flight
+  a_r_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r_valid |-> 32'(r_id) < POOL && outstanding[r_index] && !is_write[r_index]);
+
+  a_b_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b_valid |-> 32'(b_id) < POOL && outstanding[b_index] && is_write[b_index]);
+
+  a_alloc_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_alloc |-> read_prepare && 32'(read_tracker) < POOL
+    && !outstanding[POOL_W'(read_tracker)]);
+
+  a_write_alloc_prepared :
+  assert property (@(posedge clk) disable iff (!rst_n) write_alloc |-> write_prepare);
+
+  a_prepare_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_prepare && write_prepare |-> read_tracker != write_tracker);
+
+  a_alloc_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_alloc && write_alloc |-> read_tracker != write_tracker);
+
+  a_cpl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && !cpl_ready[cpl_host] |=> cpl_valid && $stable(
+      cpl
+  ));
+
+  a_cpl_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid |-> !outstanding[POOL_W'(cpl_tracker)]);
+
+  a_pick_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) pick |-> pick_grant[pick_host]);
+
+  c_read_fault_backlog :
+  cover property (@(posedge clk) disable iff (!rst_n) r_fault_count == 2'd2);
+
+  c_write_fault_backlog :
+  cover property (@(posedge clk) disable iff (!rst_n) b_fault_count == 2'd2);
+
+  c_read_fault_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) r_fault_stage && !r_fault_ready);
+
+  c_write_fault_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) b_fault_stage && !b_fault_ready);
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {read_alloc, write_alloc, write_drop, r_valid, b_valid, cpl_ready}
+  ));
+`endif
+
+endmodule
