@@ -467,7 +467,23 @@ to the host whose miss caused them.
 Table, list and copy traffic form a traffic class with priority over hosts,
 limited by a share limiter per direction: in any window of 4,096 cycles, class
 transfers in one direction never exceed ``CLASS_SHARE`` (default 512, one
-eighth). The limiter paces issue evenly.
+eighth). The limiter paces issue evenly. The class issues at most one transfer
+every two cycles in each direction, so a ``CLASS_SHARE`` above 2048 acts as
+2048.
+
+A host h that always has an eligible head is granted, in each direction, at
+least once in every
+
+.. math::
+
+   T(h) = \left\lfloor \frac{4096 \, (1 + \sum_{i \ne h} q_i) + 4095 + s}{4096 - s} \right\rfloor
+
+cycles, where :math:`q_i` is the ``HOST_WEIGHT`` of host i (a weight of 0 counts
+as 1) and s is ``CLASS_SHARE``. The bound assumes that the memory accepts every
+cycle, that h waits for no hazard, tracker or write data, and that no table
+read is charged to h. Each table read charged to h adds one line to it. With
+weights 1, 2, 3, 4, 1, 1, 2, 4 and the default share, T is 21 cycles for a host
+of weight 1 and 18 for a host of weight 4.
 
 Latency
 -------

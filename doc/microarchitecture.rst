@@ -89,8 +89,10 @@ Hit path
    * - 8
      - Sub-queue write in the channel (bypass when empty)
    * - 9
-     - Channel arbitration, tracker allocation, hazard check
+     - Hazard compare, head selection
    * - 10
+     - Weighted deficit round robin, tracker allocation
+   * - 11
      - AR or AW valid
 
 The response path takes at most four cycles from an R beat to the host
