@@ -182,11 +182,12 @@ Each host port carries 64-byte line reads and writes. A request names a line by
 
 Request credits
    The host may present a request only while it holds a request credit, and
-   each request uses one. The host holds none after reset. In the cycles after
-   reset the block returns 16 credits to each host, one ``host_req_credit``
-   pulse per cycle. Afterwards every accepted request returns its credit once it
-   has left the port's request queue. At most one request is accepted per
-   cycle per port.
+   each request uses one. The host holds none after reset. The block returns
+   16 credits to each host, one ``host_req_credit`` pulse per cycle, starting in
+   the second cycle after reset. A credit may be used in the cycle its pulse is
+   seen. Afterwards every accepted request returns its credit once it has left
+   the port's request queue. At most one request is accepted per cycle per
+   port.
 
 Tags
    A tag is outstanding from its request until the host sees its response, and
@@ -198,13 +199,17 @@ Dropped requests
    A request presented without a credit is dropped with a ``NO_CREDIT`` fault
    and returns no credit. A request presented while ``flush_req`` is high is
    dropped with a ``FLUSHING`` fault and returns no credit. A dropped request
-   never reaches memory and never gets a response.
+   never reaches memory and never gets a response. A request that breaks more
+   than one rule is logged once, as ``FLUSHING`` before ``NO_CREDIT`` before
+   ``TAG_BUSY``.
 
 Responses and response credits
    The block sends a response only while it holds a response credit, and each
    response uses one. The block holds none after reset, so the host must give
-   its response credits with ``host_rsp_credit`` pulses (one credit each). At
-   most one response is sent per cycle per port. Responses return in any order.
+   its response credits with ``host_rsp_credit`` pulses (one credit each). A
+   credit can be used from the cycle after its pulse, and the host must never
+   hold more than 256 response credits at the block. At most one response is
+   sent per cycle per port. Responses return in any order.
    Every accepted request gets exactly one response. A write is answered after
    all of its memory writes have completed. A read is answered with the data of
    the line as the ordering rules below define it.
@@ -227,9 +232,12 @@ Flush
    already accepted run to completion, memory effects included, and their
    responses are dropped without using response credits. ``flush_done[h]`` is
    high while ``flush_req[h]`` is high and nothing of the port is
-   outstanding. When you lower ``flush_req[h]``, both sides start again from
-   zero credits: the block returns 16 request credits one per cycle, and the
-   host must give its response credits again. A migration of a page of host h
+   outstanding. A request credit or a response can still appear in the cycle
+   ``flush_req[h]`` rises, but none after it, and response credits given during
+   the flush are ignored. When you lower ``flush_req[h]``, both sides start
+   again from zero credits: ``flush_done[h]`` falls in the next cycle, the block
+   returns 16 request credits one per cycle from the third cycle, and the host
+   must give its response credits again. A migration of a page of host h
    carries on through a flush, unaffected.
 
 Address translation and the firewall
@@ -253,8 +261,10 @@ A request of host h to HPA page a is translated as follows:
 3. Otherwise entry p of the remap table gives the tier and the frame, and line
    HPA[11:6] of that frame is accessed.
 
-Extents may overlap in the HPA space; the lowest-numbered hit wins. Software
-must give every host a pool range of its own. Pages are never shared between
+Extents may overlap in the HPA space, and the lowest-numbered hit wins.
+Software must give every host a pool range of its own. A change of an extent or
+pool range register takes effect three cycles after the write, so change them
+only while the host has no request in flight. Pages are never shared between
 hosts, so no order between hosts is defined.
 
 The remap table
