@@ -192,3 +192,42 @@ is dropped. The epoch advances when its period has expired and the oldest of
 the four counters is zero. The head of the deferred-free queue is released
 when the current epoch is past its epoch and that epoch and every older one
 have drained.
+
+Remap bank
+----------
+
+Bank arbitration drives the RAM addresses in cycle 4. The tags and entries of
+every way are read and compared in cycle 5. Forwarding, the entry pick and the
+MSHR and slot matches happen in cycle 6, and the translation stage in cycle 7
+registers its outputs, so a sub-queue append is seen in cycle 8. Operations in
+the RAM-read stage also take the change made in the previous cycle, because the
+RAM returns old data when a set is read and written in the same cycle. Two
+fills or relocks of one set are never in the read and way-select stages
+together.
+
+The accessed bits of each way sit in a RAM of their own with one write enable
+per bit, so the translation stage sets or clears a bit without writing the
+entry. Each host has eight miss-buffer entries in each bank. At most two
+migration operations that can miss are in a bank at once, and two MSHRs are kept
+back for them. Migration operations get at most one grant in four while hosts
+wait.
+
+Channel
+-------
+
+The top 32 tracker IDs of a channel belong to class traffic, split between
+table and list traffic and copies, and hosts share the other 224. The hazard
+check compares the host and a 12-bit fold of the line address, so a collision
+of two lines only delays a head. Only one class transfer per direction waits
+for acceptance at a time. Room in the copy-read queue rotates between hosts, so
+a host whose only waiting head is a token is not starved.
+
+Free frames
+-----------
+
+A free stack spills 16 entries at 40 and fills below 16. Frees released from
+the deferred-free queue stop at 48 entries, which keeps room for one returned
+frame per migration slot, because a return cannot be refused. List lines in
+near memory pass a write buffer of four lines, which serves reads of lines
+whose write is still in flight and keeps one write of a line in flight at a
+time.
