@@ -28,6 +28,7 @@ fi
 
 # Read the list
 names=()
+known=()
 files=()
 tops=()
 arguments=()
@@ -37,10 +38,18 @@ while read -r name file_list top rest; do
     echo "error: $list: test $name needs a file list and a top module" >&2
     exit 2
   fi
+  # A name marked with ! is a listed known issue: it runs, and its failure is
+  # reported but does not fail the run
+  known_issue=0
+  if [[ $name == !* ]]; then
+    name=${name#!}
+    known_issue=1
+  fi
   if [[ -n ${TESTS:-} && " $TESTS " != *" $name "* ]]; then
     continue
   fi
   names+=("$name")
+  known+=("$known_issue")
   files+=("$file_list")
   tops+=("$top")
   arguments+=("${rest:-}")
@@ -57,6 +66,7 @@ mkdir -p "$output_dir"
 passed=0
 failed=0
 failed_names=()
+known_names=()
 
 for ((i = 0; i < total; i++)); do
   name=${names[i]}
@@ -106,7 +116,15 @@ for ((i = 0; i < total; i++)); do
 
   if [[ -z $reason ]]; then
     passed=$((passed + 1))
-    echo "PASS ($summary, ${elapsed} s)"
+    if [[ ${known[i]} -eq 1 ]]; then
+      echo "PASS ($summary, ${elapsed} s), listed as a known issue: take it off the list"
+    else
+      echo "PASS ($summary, ${elapsed} s)"
+    fi
+  elif [[ ${known[i]} -eq 1 && -z $missing ]]; then
+    known_names+=("$name")
+    echo "KNOWN ISSUE, FAILS ($reason, ${elapsed} s)"
+    grep -m 5 'FAIL' "$log" | sed 's/^/    /' || true
   else
     failed=$((failed + 1))
     failed_names+=("$name")
@@ -117,6 +135,9 @@ for ((i = 0; i < total; i++)); do
   fi
 done
 
+if [[ ${#known_names[@]} -ne 0 ]]; then
+  echo "known issues that fail, not counted below: ${known_names[*]}"
+fi
 if [[ $failed -ne 0 ]]; then
   echo "failed: ${failed_names[*]}"
 fi
