@@ -1,0 +1,480 @@
+Groix-MTC verification plan
+===========================
+
+The top-level testbench drives the block only at its ports, as the system
+would. Each host port is driven by a host agent, each AXI4 channel ends in a
+memory model, and an APB4 requester with a register layer programs the block.
+A transaction-level reference model predicts every host response, and at
+quiescent points it checks the remap table, the placement of host data and the
+quota accounting through the backdoor of the memory models. The tests and the
+model are written from *Groix-MTC interface specification* and *Groix-MTC
+registers*, without reference to the RTL.
+
+.. code-block:: text
+
+   gx_tb_host x H ---- host ports ----+
+                                      |
+   gx_tb_apb -------- APB4 ---------- gx_top_large / gx_top_small ---- AXI4 ---- gx_tb_axi_mem x 4
+                                      |                                               |
+   gx_tb_monitor (latency) ----------+                                   sparse memory, rules,
+                                                                         backdoor
+   gx_ref_model: shadow memory, pending requests, remap and quota checks
+
+Testbench
+---------
+
+.. list-table:: Testbench files
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``dv/tb/tb.sv``
+     - Top module ``tb``: clock, reset, the block, agents, memory models,
+       monitors and watchdogs
+   * - ``dv/tb/gx_tb_env.sv``
+     - Test library: register access, configuration sequence, commands, fault
+       log, page moves and the checks at quiescence
+   * - ``dv/tb/gx_tb_host.sv``
+     - Host agent: request credits, tags, directed and random requests, drops,
+       response credits with withholding, flush
+   * - ``dv/tb/gx_tb_axi_mem.sv``
+     - AXI4 memory model of one channel
+   * - ``dv/tb/gx_tb_apb.sv``
+     - APB4 requester
+   * - ``dv/tb/gx_tb_regs_pkg.sv``
+     - Register layer: addresses, fields, reset values and write masks
+   * - ``dv/tb/gx_tb_monitor.sv``
+     - Hit-path and response-path latency monitors
+   * - ``dv/tb/gx_tb_pkg.sv``
+     - Controls of the agents and memories, and the usual configuration
+   * - ``dv/tb/gx_check_pkg.sv``
+     - Check counters, cover points and the closing summary
+   * - ``dv/tb/gx_tb_loopback.sv``
+     - Loopback stand-in with the ports of the block, for self-tests of the
+       testbench
+   * - ``dv/model/gx_ref_model.sv``
+     - Reference model
+   * - ``dv/tests/gx_test_*.sv``
+     - Test programs, one module each, picked with ``+test=NAME``
+
+The build is chosen by the file list. ``dv/top.f`` compiles the large build
+and ``dv/tb/top_small.f`` the small one. ``dv/tb/loopback.f`` and
+``dv/tb/loopback_small.f`` replace the block by the loopback stand-in, which
+sends host h to channel h mod 4 (or mod 2) at its own line address. Every test
+ends with a line ``N passed, N failed`` and fails the run with ``$fatal`` when
+a check failed or when no check ran. ``dv/tests/top.list`` lists every test
+in the format of ``dv/tests.list``, and ``make test`` runs such a list on the
+simulator.
+
+Host agent
+~~~~~~~~~~
+
+The agent counts request credits and sends only with one, picks a free tag at
+random, and sends directed requests in order or random reads, full writes and
+partial writes over the regions a test gives it. It gives 16 response credits
+after reset and after each flush, by default, and returns one per response,
+withholding each return with a programmable probability or holding all of
+them. A test can also ask it to send a request that the block must drop: with
+a busy tag, without a credit (once the port has been starved for 8 cycles), or
+during flush. A request can be held on the port through reset and its first
+cycle, to check that it is ignored.
+
+The agent checks at the port that at most 16 credits are held, that no credit
+is returned in the first cycle after reset or while the block sees the flush,
+that no response comes without a response credit or during flush, that
+``flush_done`` is low without ``flush_req``, and that no output is unknown.
+
+Memory model
+~~~~~~~~~~~~
+
+Each channel holds a sparse memory of 64-byte lines. A line that was never
+written reads as a pseudo-random pattern of the channel and address, so that
+the model can predict data that nobody wrote. The model answers at most one R
+beat and one B per cycle, accepts up to 256 reads and 256 writes, and returns
+data about 40 cycles (near) or 120 cycles (far) after the request, with
+programmable jitter, extra write-response delay and ready backpressure.
+
+In order mode, a write lands when it is accepted and a read samples memory when
+it is accepted, and the oldest due response goes first, so that a transaction
+held back by a delay rule lets younger ones pass. In reorder mode, a write lands
+when its response is sent and a read samples memory when its beat is sent, and
+both are picked at random among those due. Reads then pass earlier writes, and two writes with different IDs
+to one line land in either order, as AXI allows. Transactions of one ID keep
+their order in both modes.
+
+Address rules add an error response (``SLVERR`` or ``DECERR``), an extra delay,
+or both, to reads or writes of a line range, optionally for the first few
+accesses only. Each rule counts the accesses it has met, which the tests use to
+see a copy or a table access happen. The backdoor reads and writes lines
+directly. A reset drops everything in flight and keeps the content.
+
+The model checks the manager side of the channel: valid and payload held until
+ready, single 64-byte beats with ``len`` 0, ``size`` 6, ``burst`` INCR and the
+other fields 0, ``last`` on every W, no ID reused before its response, nothing
+raised in reset or in the first cycle after it, and ``r_ready`` and ``b_ready``
+high at all other times.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model keeps a shadow copy of every host line that a test touched, by host
+and line address, with a mask of the bytes it knows. A request takes effect in
+the model when the agent sends it, which is the order in which the port
+accepts it. A write merges its enabled bytes. A read records the shadow
+content as its expected data. This is exact under the ordering rules, because
+requests of one host to one line take effect in arrival order and hosts never
+share a page.
+
+The model mirrors the registers that the tests program and translates each
+request through the extents and the pool range, so it predicts ``ADDR_ERROR``
+for a firewall miss. A test marks the host lines whose memory location it has
+made fail, and the model then expects ``MEM_ERROR`` and forgets the bytes that
+a failed write may or may not have changed. The initial content of a line is
+the pattern of its table-init location (far frame p for pool page p). After a
+reset, the content of a page is known again only for pages that the test
+preloads through the backdoor.
+
+The model also keeps where each page lives. Pages start on far frame p. When a
+migration has completed, the test makes the page unique by writing it, then
+searches the destination tier for the one frame that holds every known line,
+checks that no other page has that frame, and records it.
+
+.. list-table:: What is checked where
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Check
+     - Where
+   * - One response per accepted request, with its tag, op, status and data;
+       none for a dropped request or after a flush; data 0 in write and error
+       responses
+     - Reference model, on each response; test end, for requests still
+       outstanding
+   * - Read data is the last write of the host to the line
+     - Reference model, on each read response
+   * - Every host line is in the frame its page occupies
+     - Reference model at quiescence, through the backdoor
+   * - Every page on exactly one frame, no frame on two pages, migrating bits
+       clear, frames inside their tier, table entries where the model expects
+     - Reference model at quiescence, on the table read through the backdoor
+       after a sweep of the remap cache
+   * - Near occupancy never over the cap (except falling after a cut), never
+       demoted below the reservation, never lost without a command or a cut,
+       equal to ``HOST_NEAR_OCCUPANCY``
+     - Reference model and ``check_quiescent``
+   * - Credits, response credits, flush and reset behaviour at the host port
+     - Host agent
+   * - AXI4 rules and reset behaviour of the channels
+     - Memory model
+   * - Zero wait states on APB, one wait state across the end of reset,
+       ``pready`` low in reset
+     - APB requester
+   * - At most 12 cycles from host request to AR or AW on a remap-cache hit,
+       at most 4 from R beat to host response
+     - Latency monitors, armed by ``gx_test_latency``
+   * - No response at all for 50,000 cycles with requests outstanding, or a
+       run over 2,000,000 cycles
+     - Watchdogs in ``tb``
+
+The table in memory is current only for lines that are not cached. Before the
+table check, ``check_quiescent`` therefore reads one line of each of twice as
+many table lines as the remap cache holds, from a sweep extent that the last
+host owns, which pushes every other line out of the cache and so writes back
+every changed one. This relies on least-recently-used replacement when no
+host is over its line quota.
+
+Tests
+-----
+
+Each test runs on both builds with a fixed seed, which the test runner derives
+from the test name. Random stimulus comes from ``$urandom`` of that seed.
+
+.. list-table:: Tests
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - What it does
+   * - ``loopback``
+     - Testbench self-test on the loopback stand-in: directed and random
+       traffic with in-order and reordering memory, backpressure and
+       withheld response credits, a host holding all credits, errors, busy-tag,
+       no-credit and flush drops, a flush in mid-traffic, and a reset in
+       mid-traffic with a request held across its end
+   * - ``mem_model``
+     - Memory model self-test: backdoor, latency, partial writes, writes of two
+       IDs landing in both orders, reads ahead of writes, same-ID order, error
+       and delay rules, 256 reads in flight, reset with reads outstanding, and
+       the ID-reuse check firing on a planted fault
+   * - ``regs``
+     - Reset value, write mask and byte strobes of every register, read-only
+       and unmapped accesses, registers of missing hosts, the epoch period
+       bounds, refused opcodes, table-init refused for a pool over the far tier
+       or over 2^29 pages, the ``TABLE_INIT`` fault, interrupt causes and mask,
+       and the table that table-init writes
+   * - ``reset``
+     - A request on every port and an APB read held across the end of reset,
+       16 credits per host, first accesses in the first cycle a credit allows,
+       firewall errors before configuration with no memory access, then three
+       resets in mid-traffic with a migration running, each followed by a new
+       bring-up and traffic
+   * - ``main``
+     - Configuration sequence, reads and writes through misses and hits on the
+       far channels, firewall errors (outside every extent, past the pool
+       range, overlapping extents), promotions with concurrent traffic until
+       both near channels hold a page, a forced demotion into the far frame
+       freed by a promotion once it is reclaimed, and the free counts after
+       the deferred-free queue drains
+   * - ``random``
+     - Random traffic on every host in four phases of random memory timing,
+       backpressure, credit withholding and request mix, random weights,
+       tracker limits, line and MSHR quotas and slot limits, and random
+       ``PIN``, ``UNPIN`` and ``DEMOTE`` commands whose completion status the
+       test predicts
+   * - ``flush``
+     - Flush of each port alone in mid-traffic, with a request during flush,
+       data in memory at ``flush_done`` and 16 credits after it; busy-tag and
+       no-credit drops with their faults; a credit stall with its fault and
+       interrupt while epochs advance, ended by a flush; a flush of the owner
+       while its page migrates
+   * - ``errors``
+     - ``SLVERR`` and ``DECERR`` on host accesses, an error on a table read,
+       an error on a copy read (abort, page left in place, destination freed,
+       pin removed), and an error on a table write-back (locked line, fatal
+       status and interrupt, no new migration, host traffic continues)
+   * - ``corners``
+     - The corner cases of the requirements, listed below
+   * - ``review``
+     - The cases of the design review, listed below
+   * - ``latency``
+     - Hits one at a time on far and near pages of every host, with both
+       latency monitors armed
+   * - ``commands``
+     - Every check of ``QUOTA``, ``PIN``, ``UNPIN`` and ``DEMOTE``, the
+       64-entry pin table, completions out of order, and command queue
+       overflow behind a waiting ``UNPIN``
+   * - ``dfq``
+     - 80 pins in one epoch, so that the deferred-free queue and then the far
+       free stack spill to near memory and fill back; demotions that take the
+       freed frames; an error on a deferred-free line
+   * - ``init_state``
+     - Reset, bring-up, traffic and a migration. Run it with the simulator's
+       random initial state for the block.
+
+Requirement corner cases
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Corner cases
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Case
+     - Test
+     - How it is made
+   * - A write arriving while its line's copy read is outstanding
+     - ``corners``
+     - The copy read of one line is delayed by 3,000 cycles; once it is seen,
+       a full and a partial write and a read of the line follow. The write must
+       be answered after the copy and reach both frames.
+   * - Eviction of a remap line whose entry is mid-migration
+     - ``corners``
+     - The copy of the last line is delayed by 60,000 cycles, and the remap
+       cache is swept while the page is written and read.
+   * - Epoch wrap with a three-epoch-old far read outstanding
+     - ``corners``
+     - A far read is delayed by seven epoch periods and its page is promoted.
+       The epoch must move three on and stop, the old frame must not be handed
+       out, and other hosts keep running.
+   * - A quota cut below current occupancy
+     - ``corners``
+     - A host holds four near pages when its cap is cut to two, with a
+       reservation of one. Its occupancy must fall to two and no further, and
+       the other host's page stays.
+   * - A host port flushed while its page migrates
+     - ``corners``, ``flush``
+     - The owner writes its page during slow copies and is flushed; the
+       migration must complete and the data hold.
+
+Design review findings
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Findings and their tests
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - No.
+     - Test
+     - How it is made
+   * - 1
+     - ``review``
+     - Commit, then sweep the remap cache while the write-back of the page's
+       line is delayed 80,000 cycles and the near memory reorders; the page is
+       read and no read may reach the old frame
+   * - 2
+     - ``review``
+     - An aggressor misses over the sweep extent at full rate with a class
+       share of 128 while the victim writes a line under copy; the held write
+       must complete within the bound of the specification
+   * - 3
+     - ``review``
+     - The owner holds every response credit while its page migrates and it
+       writes copied lines; another host on the same bank must get 400
+       responses within 20,000 cycles
+   * - 4
+     - ``errors``
+     - Write-back error after a commit
+   * - 5
+     - ``reset``
+     - Resets in mid-traffic with every channel busy, and an access in the
+       first cycle after reset
+   * - 6
+     - ``review``, ``random``
+     - Writes and reads streaming to a page across its commit; random dense
+       traffic during migrations
+   * - 7
+     - ``review``
+     - With an MSHR quota of one, a write parks behind a slow miss, a pin
+       fills its line, and the host reads the line back
+   * - 8, 11
+     - none yet
+     - The isolation target and translation throughput are not measured yet
+   * - 9
+     - ``dfq``
+     - Spill and refill of the deferred-free queue
+   * - 10
+     - none
+     - The hot-page tracker is not built
+   * - 12
+     - ``regs``
+     - Table-init of an oversize pool is refused and writes nothing
+   * - 13
+     - ``flush``
+     - Credit stall, fault and interrupt, flush, epochs advancing
+   * - 14
+     - ``review``
+     - ``PIN``, ``UNPIN`` and ``DEMOTE`` pushed while a migration of the page
+       runs
+   * - R1
+     - ``review``, ``random``
+     - Three writes and a read of each line back to back with reordering
+       memory
+   * - R2
+     - ``review``
+     - A write-back from mid-migration delayed 90,000 cycles, then a commit and
+       a second write-back of the same line; the table check must find the
+       commit
+   * - R3
+     - ``review``
+     - A copy error with copy writes delayed six epochs, then a pin that may
+       reuse the destination; its data must hold
+   * - R4
+     - ``review``, ``flush``
+     - A host returning 2% of its credits while epochs must advance and another
+       host's pin completes
+
+Cover points
+------------
+
+The testbench counts the cover points below by name and prints them before the
+summary line.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Hit by
+   * - ``host.partial_write``
+     - A write with some strobes clear
+   * - ``host.read_behind_write``
+     - A read sent while a write of the same host to the line is outstanding
+   * - ``host.all_tags_outstanding``
+     - A host with 256 requests outstanding
+   * - ``host.out_of_credits``
+     - A host with requests waiting and no request credit
+   * - ``host.no_response_credit``
+     - A host with requests outstanding and no response credit given
+   * - ``host.drop_tag_busy``, ``host.drop_no_credit``, ``host.drop_flushing``
+     - Each kind of dropped request
+   * - ``host.flush_with_outstanding``
+     - A flush requested with requests outstanding
+   * - ``host.credit_stall_fault``
+     - A ``CREDIT_STALL`` fault seen in the log
+   * - ``response.mem_error``, ``response.addr_error``
+     - A response with that status
+   * - ``memory.read_ahead_of_write``
+     - A read served before an earlier write to its line landed
+   * - ``memory.writes_swapped``
+     - A write landing before an earlier write to the same line
+   * - ``memory.read_error``, ``memory.write_error``
+     - An error response from a memory model
+   * - ``memory.reads_128_in_flight``
+     - 128 reads in flight on one channel
+   * - ``reset.in_traffic``
+     - Reset asserted with requests outstanding
+   * - ``migration.write_during_copy_read``
+     - A write sent while its line's copy read is held in memory
+   * - ``migration.evicted_mid_migration``
+     - A cache sweep finished before the migration completed
+   * - ``migration.owner_flushed``
+     - A flush started before the migration completed
+   * - ``migration.copy_abort``
+     - A pin that failed on a copy error
+   * - ``epoch.ring_held_by_old_read``
+     - The epoch three on from an outstanding read's epoch, with the read
+       still outstanding
+   * - ``quota.cut_below_occupancy``
+     - A ``QUOTA`` accepted with a cap below the occupancy
+   * - ``table.read_error``
+     - A table read met an error rule
+   * - ``fatal.table_write``, ``fatal.list``
+     - ``STATUS.FATAL`` set by each cause
+   * - ``lists.deferred_free_spill``, ``lists.free_stack_spill``
+     - Accesses to the deferred-free and far free-stack regions
+   * - ``command.queue_overflow``, ``command.pin_table_full``,
+       ``command.completion_out_of_order``
+     - The command queue and pin table limits, and a completion overtaking an
+       earlier command
+   * - ``review.read_behind_delayed_writeback``,
+       ``review.held_write_under_aggressor``
+     - Design review findings 1 and 2
+
+Status
+------
+
+The table gives the last run of every test on the simulator, with the seed that
+the test runner derives from the test name. The loopback and memory model
+self-tests also pass on Verilator, on both builds.
+
+.. list-table:: Results
+   :header-rows: 1
+   :widths: 18 12 12 58
+
+   * - Test
+     - Large
+     - Small
+     - Open failures
+   * - ``loopback``, ``mem_model``
+     - pass
+     - pass
+     -
+   * - ``regs``, ``reset``, ``main``, ``random``, ``flush``, ``errors``,
+       ``review``, ``commands``, ``dfq``, ``init_state``
+     - pass
+     - pass
+     -
+   * - ``latency``
+     - pass
+     - pass
+     - Worst hit path 11 cycles, worst response path 4 cycles
+   * - ``corners``
+     - fail
+     - fail
+     - After the cap of a host is cut from 4 to 2, its occupancy stays at 4,
+       because automatic demotion is not built yet.
+
+The isolation target (findings 8 and 11) and the Zipf target (findings 9 and
+10) have no test yet. ``init_state`` on both builds and ``reset`` on the large
+build also pass from a random initial state of the block, run by hand with the
+simulator's random-state option, which the test runner does not pass yet.

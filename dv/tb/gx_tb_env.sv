@@ -1,0 +1,401 @@
+// Test library
+
+package gx_tb_env_pkg;
+  import gx_pkg::*;
+  import gx_check_pkg::*;
+  import gx_ref_pkg::*;
+  import gx_tb_pkg::*;
+  import gx_tb_regs_pkg::*;
+
+  // The library is a class, so that its tasks are called and not copied into every test
+  class gx_tb_env;
+    setup_t setup;
+    fault_t faults[$];
+    cpl_t completions[int unsigned];
+    int unsigned next_command_id;
+
+    task cycles(int unsigned count);
+      repeat (count) @(tick);
+    endtask
+
+    // One APB transfer through the requester
+    task apb_transfer(bit is_write, logic [15:0] addr, logic [31:0] data, logic [3:0] strobe,
+                      output logic [31:0] read_data, output logic error);
+      int unsigned id = apb_issued++;
+      apb_requests.push_back('{is_write, addr, data, strobe});
+      while (apb_completed <= id) @(tick);
+      read_data = apb_result_data[id];
+      error = apb_result_error[id];
+      apb_result_data.delete(id);
+      apb_result_error.delete(id);
+    endtask
+
+    task apb_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strobe, output logic error);
+      logic [31:0] unused;
+      apb_transfer(1'b1, addr, data, strobe, unused, error);
+    endtask
+
+    task apb_read(logic [15:0] addr, output logic [31:0] data, output logic error);
+      apb_transfer(1'b0, addr, '0, '0, data, error);
+    endtask
+
+    // Write that must complete without an error
+    task apb_write_ok(logic [15:0] addr, logic [31:0] data);
+      logic error;
+      apb_write(addr, data, 4'hF, error);
+      if (error !== 1'b0) fail($sformatf("APB write %h to %h: pslverr", data, addr));
+    endtask
+
+    // Read that must complete without an error
+    task apb_read_ok(logic [15:0] addr, output logic [31:0] data);
+      logic error;
+      apb_read(addr, data, error);
+      if (error !== 1'b0) fail($sformatf("APB read at %h: pslverr", addr));
+      if ($isunknown(data)) fail($sformatf("APB read at %h: data %h has unknown bits", addr, data));
+    endtask
+
+    // Wait until every host has sent its requests and seen their responses
+    task wait_idle(longint unsigned limit = 200_000, string what = "traffic");
+      longint unsigned start = cycle;
+      bit idle;
+      do begin
+        @(tick);
+        idle = 1'b1;
+        for (int host = 0; host < TB_HOSTS; host++) idle &= host_ctl[host].idle();
+      end while (!idle && cycle - start < limit);
+      if (expect_true(idle, $sformatf("%s did not finish in %0d cycles", what, limit))) begin
+        note($sformatf("%s finished after %0d cycles", what, cycle - start));
+      end
+    endtask
+
+    // Wait for the memory models to have nothing in flight
+    task settle(int unsigned length = 400);
+      repeat (length) @(tick);
+    endtask
+
+    task reg_write(reg_addr_t addr, logic [31:0] data);
+      apb_write_ok(addr, data);
+    endtask
+
+    task reg_read(reg_addr_t addr, output logic [31:0] data);
+      apb_read_ok(addr, data);
+    endtask
+
+    // Poll a register until the masked value matches
+    task reg_poll(reg_addr_t addr, logic [31:0] mask, logic [31:0] value, longint unsigned limit,
+                  string what, output bit matched);
+      logic [31:0] data;
+      longint unsigned start = cycle;
+      matched = 1'b0;
+      do begin
+        reg_read(addr, data);
+        if ((data & mask) == value) matched = 1'b1;
+        else cycles(16);
+      end while (!matched && cycle - start < limit);
+      void'(expect_true(
+          matched, $sformatf("%s: register %h reads %h after %0d cycles", what, addr, data, limit)
+      ));
+    endtask
+
+    // Read every entry of the fault log into the fault list
+    task drain_faults();
+      logic [31:0] head;
+      logic [31:0] info_low;
+      logic [31:0] info_high;
+      for (int count = 0; count < 64; count++) begin
+        reg_read(FAULT, head);
+        if (!head[VALID_BIT]) break;
+        reg_read(FAULT_INFO_LO, info_low);
+        reg_read(FAULT_INFO_HI, info_high);
+        faults.push_back('{fault_code_e'(head[3:0]), 32'(head[6:4]), 32'(head[15:8]),
+                         {info_high[11:0], info_low}});
+        note($sformatf("fault %s", fault_text(faults[$])));
+      end
+    endtask
+
+    // Count the logged faults with this code and host, and take them off the list
+    function int unsigned take_faults(fault_code_e code, int host = -1, longint info = -1);
+      int unsigned count = 0;
+      for (int index = faults.size() - 1; index >= 0; index--) begin
+        if (faults[index].code == code && (host < 0 || faults[index].host == host) &&
+            (info < 0 || faults[index].info == 44'(info))) begin
+          faults.delete(index);
+          count++;
+        end
+      end
+      return count;
+    endfunction
+
+    // Push one command and wait for its completion
+    task command(cmd_op_e op, longint unsigned page, int unsigned host, gx_tier_e tier,
+                 longint unsigned reserve_value, longint unsigned cap_value,
+                 int unsigned budget_value, output cpl_status_e status,
+                 input longint unsigned limit = 400_000);
+      int unsigned id = next_command_id;
+      next_command_id = (next_command_id + 1) % 256;
+      push_command(op, page, host, tier, reserve_value, cap_value, budget_value, id);
+      wait_completion(id, limit, status);
+    endtask
+
+    task push_command(cmd_op_e op, longint unsigned page, int unsigned host, gx_tier_e tier,
+                      longint unsigned reserve_value, longint unsigned cap_value,
+                      int unsigned budget_value, int unsigned id);
+      reg_write(CMD_PAGE, 32'(page));
+      reg_write(CMD_TARGET, (32'(tier) << CMD_TARGET_TIER) | 32'(host));
+      reg_write(CMD_RESERVE, 32'(reserve_value));
+      reg_write(CMD_CAP, 32'(cap_value));
+      reg_write(CMD_BUDGET, 32'(budget_value));
+      reg_write(CMD, (32'(id) << CMD_ID_SHIFT) | 32'(op));
+      note($sformatf("command %s id %0d page %0d host %0d", op.name(), id, page, host));
+    endtask
+
+    function int unsigned take_command_id();
+      int unsigned id = next_command_id;
+      next_command_id = (next_command_id + 1) % 256;
+      return id;
+    endfunction
+
+    task wait_completion(int unsigned id, longint unsigned limit, output cpl_status_e status);
+      longint unsigned start = cycle;
+      logic [31:0] data;
+      while (!completions.exists(
+          id
+      ) && cycle - start < limit) begin
+        reg_read(CPL, data);
+        if (data[VALID_BIT]) begin
+          cpl_t entry = cpl_t'(data);
+          completions[32'(entry.id)] = entry;
+        end else begin
+          cycles(32);
+        end
+      end
+      if (!expect_true(
+              completions.exists(
+                  id
+              ),
+              $sformatf(
+                  "command %0d: no completion in %0d cycles", id, limit)
+          )) begin
+        status = CPL_FAILED;
+        return;
+      end
+      status = completions[id].status;
+      note($sformatf("command %0d completed %s", id, status.name()));
+      completions.delete(id);
+    endtask
+
+    // Program the block as the configuration sequence gives, and mirror it in the model
+    task configure(setup_t value, bit run_init = 1'b1);
+      bit matched;
+      cpl_status_e status;
+      logic [31:0] data;
+      setup = value;
+      note("configuring");
+      reg_write(TABLE_BASE, 32'(value.table_base));
+      reg_write(NEAR_BASE, 32'(value.near_base));
+      reg_write(FAR_BASE, 32'(value.far_base));
+      reg_write(NEAR_STACK_BASE, 32'(value.near_stack_base));
+      reg_write(FAR_STACK_BASE, 32'(value.far_stack_base));
+      reg_write(DFQ_BASE, 32'(value.dfq_base));
+      reg_write(POOL_PAGES, 32'(value.pool_pages));
+      reg_write(NEAR_FRAMES, 32'(value.near_frames));
+      reg_write(FAR_FRAMES, 32'(value.far_frames));
+      reg_write(CLASS_SHARE, value.class_share);
+      reg_write(EPOCH_PERIOD_LOG2, value.epoch_log2);
+      reg_write(CREDIT_TIMEOUT, value.credit_timeout);
+      reg_write(INT_MASK, value.int_mask);
+      model.table_base = value.table_base;
+      model.near_base = value.near_base;
+      model.far_base = value.far_base;
+      model.near_stack_base = value.near_stack_base;
+      model.far_stack_base = value.far_stack_base;
+      model.dfq_base = value.dfq_base;
+      model.pool_pages = value.pool_pages;
+      model.near_frames = value.near_frames;
+      model.far_frames = value.far_frames;
+
+      // Run table-init
+      if (run_init) begin
+        reg_write(CTRL, 32'h1 << CTRL_TABLE_INIT);
+        reg_poll(STATUS, 32'h1 << STATUS_INIT_DONE, 32'h1 << STATUS_INIT_DONE,
+                 value.pool_pages * 4 + 20_000, "table-init", matched);
+        reg_read(STATUS, data);
+        void'(expect_true(
+            !data[STATUS_INIT_REFUSED] && !data[STATUS_INIT_BUSY],
+            $sformatf(
+                "table-init status %h", data)
+        ));
+        model.place.delete();
+      end
+
+      // Hosts, extents and quotas
+      for (int host = 0; host < int'(TB_HOSTS); host++) begin
+        reg_write(host_config(host, HOST_POOL_BASE), 32'(value.host_pool_base[host]));
+        reg_write(host_config(host, HOST_POOL_PAGES), 32'(value.host_pool_pages[host]));
+        reg_write(host_config(host, HOST_WEIGHT), value.weight[host]);
+        reg_write(host_config(host, HOST_TRACKER_MIN), value.tracker_min[host]);
+        reg_write(host_config(host, HOST_TRACKER_MAX), value.tracker_max[host]);
+        reg_write(host_config(host, HOST_LINE_QUOTA), value.line_quota[host]);
+        reg_write(host_config(host, HOST_MSHR_QUOTA), value.mshr_quota[host]);
+        reg_write(host_config(host, HOST_SLOT_LIMIT), value.slot_limit[host]);
+        model.host_pool_base[host]  = value.host_pool_base[host];
+        model.host_pool_pages[host] = value.host_pool_pages[host];
+        for (int index = 0; index < int'(TB_CFG.extents); index++) begin
+          extent_t entry = value.extent[host][index];
+          reg_write(extent_reg(host, index, EXT_BASE_PAGE_LO), entry.base_page[31:0]);
+          reg_write(extent_reg(host, index, EXT_BASE_PAGE_HI), 32'(entry.base_page[39:32]));
+          reg_write(extent_reg(host, index, EXT_PAGE_COUNT), 32'(entry.page_count));
+          reg_write(extent_reg(host, index, EXT_POOL_PAGE), 32'(entry.pool_page));
+          model.extent[host][index] = entry;
+        end
+      end
+      for (int host = 0; host < int'(TB_HOSTS); host++) begin
+        command(OP_QUOTA, 0, host, GX_TIER_NEAR, value.reserve[host], value.cap[host],
+                value.budget[host], status, 20_000);
+        void'(expect_true(
+            status == CPL_DONE, $sformatf("QUOTA of host %0d: %s", host, status.name())
+        ));
+        model.on_quota(host, value.reserve[host], value.cap[host]);
+      end
+      reg_write(CTRL, 32'(value.enable) << CTRL_ENABLE);
+      note("configured");
+    endtask
+
+    // Pool page of the host's k-th page
+    function longint unsigned pool_page(int unsigned host, longint unsigned page);
+      return setup.host_pool_base[host] + page;
+    endfunction
+
+    // Write every line of a page, so that its content is found in one frame only
+    task write_page(int unsigned host, longint unsigned page);
+      for (int unsigned line = 0; line < GX_LINES_PER_PAGE; line++) begin
+        host_ctl[host].write(host_line(host, page, line), random_line());
+      end
+    endtask
+
+    task read_page(int unsigned host, longint unsigned page);
+      for (int unsigned line = 0; line < GX_LINES_PER_PAGE; line++) begin
+        host_ctl[host].read(host_line(host, page, line));
+      end
+    endtask
+
+    // Find the one frame of a tier that holds every known line of a page, at quiescence
+    function longint find_frame(int unsigned host, longint unsigned page, gx_tier_e tier,
+                                bit report = 1'b1);
+      longint unsigned frames = (tier == GX_TIER_NEAR) ? setup.near_frames : setup.far_frames;
+      longint unsigned home = pool_page(host, page);
+      longint found = -1;
+      int unsigned match_count = 0;
+      for (longint unsigned frame = 0; frame < frames; frame++) begin
+        bit all_match = 1'b1;
+        location_t first = model.frame_line('{tier, frame}, 0);
+        if (!mem[first.channel].lines.exists(
+                first.caddr
+            ) && !(tier == GX_TIER_FAR && frame == home)) begin
+          continue;
+        end
+        for (int unsigned line = 0; line < GX_LINES_PER_PAGE && all_match; line++) begin
+          shadow_t   value = model.shadow_of(host, host_line(host, page, line));
+          location_t where = model.frame_line('{tier, frame}, line);
+          if (mismatch_bytes(
+                  mem[where.channel].read_line(where.caddr), value.data, value.known
+              ) != '0) begin
+            all_match = 1'b0;
+          end
+        end
+        if (all_match) begin
+          found = longint'(frame);
+          match_count++;
+        end
+      end
+      if (match_count != 1) begin
+        if (!report) return -1;
+        fail($sformatf(
+             "host %0d page %0d: %0d %s frames hold its data",
+             host,
+             page,
+             match_count,
+             tier == GX_TIER_NEAR ? "near" : "far"
+             ));
+        return -1;
+      end
+      return found;
+    endfunction
+
+    // Learn where a migrated page went, at quiescence, and check it is a legal frame
+    function void learn_frame(int unsigned host, longint unsigned page, gx_tier_e tier);
+      longint frame = find_frame(host, page, tier);
+      if (frame < 0) return;
+      foreach (model.place[other]) begin
+        if (other != pool_page(
+                host, page
+            ) && model.place[other].tier == tier &&
+                model.place[other].frame == longint'(frame)) begin
+          fail($sformatf(
+               "host %0d page %0d moved onto the frame of pool page %0d", host, page, other));
+        end
+      end
+      model.move_page(pool_page(host, page), tier, longint'(frame));
+      note($sformatf(
+           "host %0d page %0d is on %s frame %0d",
+           host,
+           page,
+           tier == GX_TIER_NEAR ? "near" : "far",
+           frame
+           ));
+    endfunction
+
+    // Read one line of every sweep table line, which pushes every other line out of the cache
+    task sweep_remap_cache();
+      int unsigned host = TB_HOSTS - 1;
+      longint unsigned lines = setup.sweep_pages / 64'(GX_ENTRIES_PER_TLINE);
+      if (!expect_true(
+              lines > 0, "sweep of the remap cache asked for without a sweep extent"
+          )) begin
+        return;
+      end
+      note($sformatf("sweeping the remap cache with %0d table lines", lines));
+
+      // Lift the quotas of the sweeping host, so that it evicts other lines and not its own
+      reg_write(host_config(host, HOST_LINE_QUOTA), 0);
+      reg_write(host_config(host, HOST_MSHR_QUOTA), 0);
+      reg_write(host_config(host, HOST_TRACKER_MAX), 0);
+      for (longint unsigned index = 0; index < lines; index++) begin
+        host_ctl[host].read(hline_t'((SWEEP_HPA_PAGE + index * GX_ENTRIES_PER_TLINE) << GX_LINE_W));
+      end
+      wait_idle(lines * 8 + 50_000, "remap cache sweep");
+      reg_write(host_config(host, HOST_LINE_QUOTA), setup.line_quota[host]);
+      reg_write(host_config(host, HOST_MSHR_QUOTA), setup.mshr_quota[host]);
+      reg_write(host_config(host, HOST_TRACKER_MAX), setup.tracker_max[host]);
+    endtask
+
+    // Check the remap table, placement and quotas at quiescence
+    task check_quiescent(string when, bit table_check = 1'b1);
+      longint unsigned occupancy[GX_MAX_HOSTS];
+      logic [31:0] data;
+      wait_idle(400_000, when);
+      settle();
+      model.check_data_placement(when);
+      if (!table_check) return;
+      sweep_remap_cache();
+      settle();
+      model.check_table(when, occupancy);
+      model.check_quota(when, occupancy);
+      for (int host = 0; host < int'(TB_HOSTS); host++) begin
+        reg_read(host_status(host, HOST_NEAR_OCCUPANCY), data);
+        void'(expect_true(
+            data == 32'(occupancy[host]),
+            $sformatf(
+                "%s: host %0d occupancy register %0d, table holds %0d",
+                when,
+                host,
+                data,
+                occupancy[host])
+        ));
+      end
+    endtask
+  endclass
+
+  gx_tb_env env;
+
+endpackage

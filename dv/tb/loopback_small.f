@@ -1,0 +1,2 @@
++define+GX_TB_SMALL
+-f dv/tb/loopback.f

@@ -1,0 +1,3 @@
++define+GX_TB_SMALL
+-f rtl/gx_top_small.f
+-f dv/tb/tb.f

@@ -1,0 +1,47 @@
+// Test programs, one picked by +test=NAME
+
+module gx_tests;
+  import gx_check_pkg::*;
+
+  gx_test_loopback u_loopback ();
+  gx_test_mem_model u_mem_model ();
+  gx_test_regs u_regs ();
+  gx_test_reset u_reset ();
+  gx_test_main u_main ();
+  gx_test_random u_random ();
+  gx_test_flush u_flush ();
+  gx_test_errors u_errors ();
+  gx_test_corners u_corners ();
+  gx_test_review u_review ();
+  gx_test_latency u_latency ();
+  gx_test_commands u_commands ();
+  gx_test_dfq u_dfq ();
+  gx_test_init_state u_init_state ();
+
+  initial begin
+    string name;
+    if (!$value$plusargs("test=%s", name)) name = "";
+    note($sformatf("test %s", name));
+    case (name)
+      "loopback": u_loopback.run();
+      "mem_model": u_mem_model.run();
+      "regs": u_regs.run();
+      "reset": u_reset.run();
+      "main": u_main.run();
+      "random": u_random.run();
+      "flush": u_flush.run();
+      "errors": u_errors.run();
+      "corners": u_corners.run();
+      "review": u_review.run();
+      "latency": u_latency.run();
+      "commands": u_commands.run();
+      "dfq": u_dfq.run();
+      "init_state": u_init_state.run();
+      default: begin
+        fail($sformatf("no test named '%s'", name));
+        tb.finish_test();
+      end
+    endcase
+  end
+
+endmodule

@@ -1,0 +1,15 @@
+dv/tests/gx_test_loopback.sv
+dv/tests/gx_test_mem_model.sv
+dv/tests/gx_test_regs.sv
+dv/tests/gx_test_reset.sv
+dv/tests/gx_test_main.sv
+dv/tests/gx_test_random.sv
+dv/tests/gx_test_flush.sv
+dv/tests/gx_test_errors.sv
+dv/tests/gx_test_corners.sv
+dv/tests/gx_test_review.sv
+dv/tests/gx_test_latency.sv
+dv/tests/gx_test_commands.sv
+dv/tests/gx_test_dfq.sv
+dv/tests/gx_test_init_state.sv
+dv/tests/gx_tests.sv

@@ -1,0 +1,2 @@
+-f rtl/gx_top_large.f
+-f dv/tb/tb.f
