@@ -7,7 +7,9 @@
 SIM := poppy
 SIM_FLAGS := --timescale 1ns/1ps
 # Run by dv/run_tests.sh, which sets the TEST_* variables
-SIM_RUN = $(SIM) sim $(SIM_FLAGS) -f "$$TEST_FILES" --top "$$TEST_TOP" --seed "$$TEST_SEED" $$TEST_ARGS
+# A test with TEST_RANDOM_INIT set starts that module from random two-state values.
+SIM_RUN = $(SIM) sim $(SIM_FLAGS) -f "$$TEST_FILES" --top "$$TEST_TOP" --seed "$$TEST_SEED" \
+  $${TEST_RANDOM_INIT:+--two-state=random:$$TEST_SEED --two-state-module $$TEST_RANDOM_INIT} $$TEST_ARGS
 # Elaboration alone, used to build a mutant copy before its test runs
 SIM_BUILD = $(SIM) elab $(SIM_FLAGS) -f "$$TEST_FILES" --top "$$TEST_TOP"
 
