@@ -4,7 +4,8 @@
 # Usage: dv/run_tests.sh LIST OUTPUT_DIR
 #
 # Every test of LIST runs through the shell command in SIM_COMMAND, which sees
-# TEST_NAME, TEST_FILES, TEST_TOP, TEST_SEED, TEST_ARGS and TEST_DIR. Set TESTS
+# TEST_NAME, TEST_FILES, TEST_TOP, TEST_SEED, TEST_ARGS, TEST_DIR and
+# TEST_RANDOM_INIT (the module named by a +random_init=MODULE argument). Set TESTS
 # to a list of names to run only those, SEED to override every seed, and
 # TEST_TIMEOUT to change the limit of one test in seconds.
 set -euo pipefail
@@ -90,8 +91,13 @@ for ((i = 0; i < total; i++)); do
     missing="file list ${files[i]} does not exist"
     echo "$missing" >"$log"
   else
+    # A +random_init=MODULE argument starts MODULE from random register values
+    random_init=""
+    if [[ " ${arguments[i]} " =~ \ \+random_init=([^ ]+)\  ]]; then
+      random_init=${BASH_REMATCH[1]}
+    fi
     TEST_NAME=$name TEST_FILES=${files[i]} TEST_TOP=${tops[i]} TEST_SEED=$seed \
-      TEST_ARGS=${arguments[i]} TEST_DIR=$test_dir \
+      TEST_ARGS=${arguments[i]} TEST_DIR=$test_dir TEST_RANDOM_INIT=$random_init \
       timeout --kill-after=10 "$timeout_seconds" bash -c "$SIM_COMMAND" </dev/null >"$log" 2>&1 ||
       status=$?
   fi
