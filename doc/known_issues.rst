@@ -15,7 +15,25 @@ data corruption or hang.
      - Not built
      - Scheduled after the migration engine. Migrations start only from the
        ``PIN`` and ``DEMOTE`` commands, and the histogram readout is absent.
-   * - Coverage, formal proofs and mutant runs
+   * - Demotion after a quota cut
+     - Not built, failing test
+     - ``gx_top_corners_large`` and ``gx_top_corners_small`` cut a host's cap
+       below its near occupancy and expect the host to be demoted down to its
+       cap. The policy engine accepts the cut but does not demote, because it
+       has no demotion candidates until the cold scanner exists. The tests stay
+       in ``dv/tests.list`` marked as known issues.
+   * - Isolation and Zipf targets
+     - Not measured
+     - No test measures the victims' bandwidth and latency under an aggressor,
+       the class share over 4,096-cycle windows at the top level, or the share
+       of reads served from near after eight epochs. The class share is checked
+       over every window in the channel's unit test only.
+   * - Copy rate
+     - Observation
+     - In ``gx_top_commands_large``, 64 pins with eight commands queued took
+       about 70,000 cycles, about 1,100 cycles a page. No target binds this
+       figure directly, but the Zipf target needs faster copies.
+   * - Coverage, formal proofs
      - Not built
      - These join CI once every unit runs at the top level.
    * - A set whose every way holds a locked line
