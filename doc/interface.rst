@@ -117,7 +117,8 @@ Reset
 -----
 
 ``rst_n`` resets the whole block. While it is low, and in the first cycle after
-it rises, no port accepts a transfer: no request credit is returned, no
+it rises (the cycle that ends with the first rising edge of ``clk`` at which
+``rst_n`` is sampled high), no port accepts a transfer: no request credit is returned, no
 response is sent, no AXI valid is raised, ``r_ready`` and ``b_ready`` are low
 and ``pready`` is low. A request presented in that time is ignored and is not
 logged.
@@ -401,7 +402,10 @@ These rules hold wherever two requests meet on one address or resource.
      - Outcome
    * - One host, one line, any mix of reads and writes
      - They take effect in the order the port accepted them. A read returns
-       the data of the last earlier write of that host to the line.
+       the data of the last earlier write of that host to the line. The line
+       is the pool line, so this holds also for two HPAs that overlapping
+       extents map to one pool page. After a write answered with
+       ``MEM_ERROR`` the content of the line is undefined.
    * - One host, different lines
      - The order is free, and so is the order of their responses.
    * - Different hosts
@@ -450,6 +454,10 @@ the source channel. The wait is bounded by the time those earlier requests take
 to issue, plus two migration-class transfers paced by the share limiter (at most
 ``ceil(4096 / CLASS_SHARE)`` cycles each), plus a read and a write round trip.
 
+A migration whose destination tier has no free frame waits for one and is not
+refused. A ``QUOTA`` command that sets a cap below the host's near occupancy is
+accepted, and the host is to be demoted down to its cap (see *Known issues*).
+
 An AXI error on a copy aborts the migration: the page stays on S, held writes
 complete on S only, and D is freed under the reuse rule above. The ``COPY``
 fault is logged.
@@ -497,6 +505,10 @@ of weight 1 and 18 for a host of weight 4.
 
 Latency
 -------
+
+Each figure counts clock edges from the edge at which the first event is
+sampled (``host_req_valid`` accepted, or ``r_valid`` high) to the edge at which
+the second is first sampled high.
 
 .. list-table:: Latency at an idle block
    :header-rows: 1
