@@ -1,0 +1,64 @@
+# Protocol models
+
+MODEL_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+BUILD ?= $(abspath $(MODEL_DIR)/../../build/model)
+THREADS ?= 2
+RUMUR ?= rumur
+CC := cc
+CFLAGS := -O2 -mcx16 -pthread
+
+VERIFIERS := gx_migrate gx_migrate_progress gx_bank_pipe
+
+.PHONY: all migrate bank_pipe clean check_rumur
+.SECONDARY:
+
+# Run a verifier and keep its log. It exits non-zero on any error, failed
+# property, cover point not hit or deadlock.
+define run_verifier
+@echo "Checking $(1)"
+@start=$$(date +%s); \
+$(BUILD)/$(1).verifier > $(BUILD)/$(1).log 2>&1; status=$$?; \
+end=$$(date +%s); \
+grep -E 'cover .* hit|not hit|error trace|failed|deadlock|states, .* rules fired|No error found' $(BUILD)/$(1).log | sed 's/^[[:space:]]*/  /'; \
+if [ $$status -eq 0 ]; then \
+  echo "$(1): PASS in $$((end - start)) s"; \
+else \
+  echo "$(1): FAIL, trace in $(BUILD)/$(1).log"; exit 1; \
+fi
+endef
+
+all: migrate bank_pipe
+
+migrate: $(BUILD)/gx_migrate.verifier $(BUILD)/gx_migrate_progress.verifier
+	$(call run_verifier,gx_migrate)
+	$(call run_verifier,gx_migrate_progress)
+
+bank_pipe: $(BUILD)/gx_bank_pipe.verifier
+	$(call run_verifier,gx_bank_pipe)
+
+check_rumur:
+	@command -v $(RUMUR) >/dev/null || { echo "FAIL: $(RUMUR) not found (Debian package rumur)"; exit 1; }
+
+# Drop the progress property from the safety run, because rumur proves it
+# only after a second pass over every state.
+$(BUILD)/gx_migrate.m: $(MODEL_DIR)/gx_migrate.m
+	@mkdir -p $(BUILD)
+	sed '/^liveness/,/;$$/d' $< > $@
+
+# Check progress with the data abstracted away
+$(BUILD)/gx_migrate_progress.m: $(MODEL_DIR)/gx_migrate.m
+	@mkdir -p $(BUILD)
+	sed 's/^\(  VALUES:\) [0-9]*;/\1 1;/' $< > $@
+
+$(BUILD)/gx_bank_pipe.m: $(MODEL_DIR)/gx_bank_pipe.m
+	@mkdir -p $(BUILD)
+	cp $< $@
+
+$(BUILD)/%.c: $(BUILD)/%.m | check_rumur
+	$(RUMUR) --threads $(THREADS) --output $@ $<
+
+$(BUILD)/%.verifier: $(BUILD)/%.c
+	$(CC) $(CFLAGS) -o $@ $<
+
+clean:
+	rm -f $(foreach v,$(VERIFIERS),$(BUILD)/$(v).m $(BUILD)/$(v).c $(BUILD)/$(v).verifier $(BUILD)/$(v).log)

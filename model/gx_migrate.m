@@ -1,0 +1,885 @@
+-- Page migration protocol
+
+-- One host and one remap bank. Frame 0 is near (channel 0), frames 1 and 2
+-- are far (channel 1). Every translation-stage operation is one atomic rule.
+const
+  PAGES: 2;
+  LINES: 2;
+  FRAMES: 3;
+  NEAR_FRAMES: 1;
+  SLOTS: 1;
+  TAGS: 2;
+  CREDITS: 3;
+  EPOCHS: 4;
+  VALUES: 3;
+
+type
+  page_t: 0..PAGES-1;
+  line_t: 0..LINES-1;
+  frame_t: 0..FRAMES-1;
+  channel_t: 0..1;
+  slot_t: scalarset(SLOTS);
+  tag_t: scalarset(TAGS);
+  half_t: 0..1;
+  age_t: 0..EPOCHS-1;
+  value_t: 0..VALUES-1;
+  credit_t: 0..CREDITS;
+  position_t: 0..CREDITS-1;
+  count_t: 0..2*TAGS;
+  deferred_t: 0..FRAMES;
+
+  -- Table entry
+  entry_t: record
+    frame: frame_t;
+    migrating: boolean;
+  end;
+
+  -- Host request halves (half 0 is the whole access or the source half)
+  half_status_t: enum { HALF_NONE, HALF_QUEUED, HALF_OUTSTANDING };
+  half_rec_t: record
+    status: half_status_t;
+    frame: frame_t;
+    held: boolean;
+    age: age_t;
+  end;
+
+  host_rec_t: record
+    busy: boolean;
+    write: boolean;
+    page: page_t;
+    line: line_t;
+    value: value_t;
+    slot: slot_t;
+    half: array [half_t] of half_rec_t;
+  end;
+
+  -- Translated sub-queue of one channel
+  queue_entry_t: record
+    token: boolean;
+    tag: tag_t;
+    half: half_t;
+    slot: slot_t;
+    line: line_t;
+  end;
+
+  queue_t: record
+    count: credit_t;
+    entry: array [position_t] of queue_entry_t;
+  end;
+
+  -- Migration slot
+  slot_state_t: enum { SLOT_FREE, SLOT_INSTALL, SLOT_ACTIVE, SLOT_DRAIN };
+  line_state_t: enum { NOT_COPIED, COPYING, COPIED };
+  copy_phase_t: enum { COPY_IDLE, TOKEN_BANK, TOKEN_QUEUED, READ_WAIT,
+                       READ_OUT, WRITE_OUT };
+
+  slot_rec_t: record
+    state: slot_state_t;
+    page: page_t;
+    source: frame_t;
+    destination: frame_t;
+    aborted: boolean;
+    held: count_t;
+    line: array [line_t] of line_state_t;
+    phase: array [line_t] of copy_phase_t;
+    data: array [line_t] of value_t;
+  end;
+
+  deferred_queue_t: record
+    count: deferred_t;
+    frame: array [0..FRAMES-1] of frame_t;
+    age: array [0..FRAMES-1] of age_t;
+  end;
+
+var
+  table: array [page_t] of entry_t;
+  shadow: array [page_t] of array [line_t] of value_t;
+  memory: array [frame_t] of array [line_t] of value_t;
+  host: array [tag_t] of host_rec_t;
+  queue: array [channel_t] of queue_t;
+  credits: credit_t;
+  slot: array [slot_t] of slot_rec_t;
+  free: array [frame_t] of boolean;
+  deferred: deferred_queue_t;
+  inflight: array [age_t] of count_t;
+
+-- Queue and slot helpers
+
+function channel(f: frame_t): channel_t;
+begin
+  if f < NEAR_FRAMES then
+    return 0;
+  else
+    return 1;
+  end;
+end;
+
+-- Only one host line carries data. The protocol treats every page and line
+-- alike, so a fault on any line has a twin on the tracked one.
+function next_value(p: page_t; l: line_t): value_t;
+begin
+  if p = 0 & l = 0 then
+    return (shadow[p][l] + 1) % VALUES;
+  else
+    return 0;
+  end;
+end;
+
+procedure push(c: channel_t; e: queue_entry_t);
+begin
+  if queue[c].count = CREDITS then
+    error "sub-queue overflow";
+  end;
+  queue[c].entry[queue[c].count] := e;
+  queue[c].count := queue[c].count + 1;
+end;
+
+-- Remove the head and return its entry credit
+procedure pop(c: channel_t);
+begin
+  for i := 0 to CREDITS - 2 do
+    if i + 1 < queue[c].count then
+      queue[c].entry[i] := queue[c].entry[i + 1];
+    end;
+  end;
+  queue[c].count := queue[c].count - 1;
+  undefine queue[c].entry[queue[c].count];
+  credits := credits + 1;
+end;
+
+procedure release_slot(s: slot_t);
+begin
+  undefine slot[s];
+  slot[s].state := SLOT_FREE;
+end;
+
+procedure resolve_held(s: slot_t);
+begin
+  if slot[s].state = SLOT_FREE | slot[s].held = 0 then
+    error "held half names a slot that does not expect it";
+  end;
+  slot[s].held := slot[s].held - 1;
+  if slot[s].state = SLOT_DRAIN & slot[s].held = 0 then
+    release_slot(s);
+  end;
+end;
+
+procedure append_half(t: tag_t; k: half_t; f: frame_t; held: boolean);
+var
+  e: queue_entry_t;
+begin
+  host[t].half[k].status := HALF_QUEUED;
+  host[t].half[k].frame := f;
+  host[t].half[k].held := held;
+  host[t].half[k].age := 0;
+  inflight[0] := inflight[0] + 1;
+  undefine e;
+  e.token := false;
+  e.tag := t;
+  e.half := k;
+  push(channel(f), e);
+end;
+
+procedure forget_slot(t: tag_t);
+begin
+  if !(host[t].half[0].status = HALF_QUEUED & host[t].half[0].held) &
+     !(host[t].half[1].status = HALF_QUEUED & host[t].half[1].held) then
+    undefine host[t].slot;
+  end;
+end;
+
+procedure finish_half(t: tag_t; k: half_t);
+begin
+  inflight[host[t].half[k].age] := inflight[host[t].half[k].age] - 1;
+  undefine host[t].half[k];
+  host[t].half[k].status := HALF_NONE;
+
+  -- Send the response once every half is done
+  if host[t].half[0].status = HALF_NONE & host[t].half[1].status = HALF_NONE then
+    undefine host[t];
+    host[t].busy := false;
+    host[t].half[0].status := HALF_NONE;
+    host[t].half[1].status := HALF_NONE;
+  end;
+end;
+
+procedure abort_slot(s: slot_t);
+begin
+  slot[s].aborted := true;
+  for l: line_t do
+    if slot[s].phase[l] = READ_WAIT then
+      slot[s].phase[l] := COPY_IDLE;
+    end;
+  end;
+end;
+
+procedure defer(f: frame_t);
+begin
+  deferred.frame[deferred.count] := f;
+  deferred.age[deferred.count] := 0;
+  deferred.count := deferred.count + 1;
+end;
+
+function write_outstanding(f: frame_t; l: line_t): boolean;
+begin
+  return exists t: tag_t do exists k: half_t do
+    host[t].half[k].status = HALF_OUTSTANDING & host[t].write &
+    host[t].half[k].frame = f & host[t].line = l
+  endexists endexists;
+end;
+
+-- Block behind an older access to the frame line unless both read
+function hazard(t: tag_t; k: half_t): boolean;
+begin
+  return exists u: tag_t do exists j: half_t do
+    host[u].half[j].status = HALF_OUTSTANDING &
+    host[u].half[j].frame = host[t].half[k].frame &
+    host[u].line = host[t].line &
+    (host[u].write | host[t].write)
+  endexists endexists;
+end;
+
+function head_tag(c: channel_t): tag_t;
+begin
+  return queue[c].entry[0].tag;
+end;
+
+function head_half(c: channel_t): half_t;
+begin
+  return queue[c].entry[0].half;
+end;
+
+function head_is_host(c: channel_t): boolean;
+begin
+  return queue[c].count > 0 & !queue[c].entry[0].token;
+end;
+
+-- Release a held half once copied, or a source half on abort
+function held_released(t: tag_t; k: half_t): boolean;
+begin
+  if !host[t].half[k].held then
+    return true;
+  end;
+  if slot[host[t].slot].aborted then
+    return k = 0;
+  end;
+  return slot[host[t].slot].line[host[t].line] = COPIED;
+end;
+
+-- Initialize the table
+
+startstate "table initialized"
+begin
+  for p: page_t do
+    table[p].frame := p + NEAR_FRAMES;
+    table[p].migrating := false;
+    for l: line_t do
+      shadow[p][l] := 0;
+    end;
+  end;
+
+  for f: frame_t do
+    free[f] := f < NEAR_FRAMES;
+    for l: line_t do
+      if f < NEAR_FRAMES then
+        undefine memory[f][l];
+      else
+        memory[f][l] := 0;
+      end;
+    end;
+  end;
+
+  for t: tag_t do
+    undefine host[t];
+    host[t].busy := false;
+    host[t].half[0].status := HALF_NONE;
+    host[t].half[1].status := HALF_NONE;
+  end;
+
+  for c: channel_t do
+    undefine queue[c];
+    queue[c].count := 0;
+  end;
+  credits := CREDITS;
+
+  for s: slot_t do
+    release_slot(s);
+  end;
+
+  undefine deferred;
+  deferred.count := 0;
+  for a: age_t do
+    inflight[a] := 0;
+  end;
+end;
+
+-- Translate host requests
+
+ruleset t: tag_t; p: page_t; l: line_t; w: boolean do
+  rule "host request translated"
+    !host[t].busy & credits >= (w ? 2 : 1)
+  ==>
+  var
+    hit: boolean;
+    s: slot_t;
+    held: boolean;
+  begin
+    hit := false;
+    for i: slot_t do
+      if slot[i].state = SLOT_ACTIVE & slot[i].page = p then
+        if hit then
+          error "two slots in the lookup table for one page";
+        end;
+        hit := true;
+        s := i;
+      end;
+    end;
+
+    host[t].busy := true;
+    host[t].write := w;
+    host[t].page := p;
+    host[t].line := l;
+
+    -- Send a read to the mapped frame
+    if !w then
+      credits := credits - 1;
+      host[t].value := shadow[p][l];
+      append_half(t, 0, table[p].frame, false);
+
+    -- Split a write while its line copies or is copied
+    else
+      credits := credits - 2;
+      shadow[p][l] := next_value(p, l);
+      host[t].value := shadow[p][l];
+      if hit & slot[s].line[l] != NOT_COPIED then
+        held := slot[s].line[l] = COPYING;
+        if held then
+          host[t].slot := s;
+          slot[s].held := slot[s].held + 2;
+        end;
+        append_half(t, 0, slot[s].source, held);
+        append_half(t, 1, slot[s].destination, held);
+      else
+        credits := credits + 1;
+        append_half(t, 0, table[p].frame, false);
+      end;
+    end;
+  end;
+end;
+
+-- Request and install a migration
+
+ruleset s: slot_t; p: page_t; f: frame_t do
+  rule "migration requested"
+    slot[s].state = SLOT_FREE & free[f]
+  ==>
+  begin
+    free[f] := false;
+    slot[s].state := SLOT_INSTALL;
+    slot[s].page := p;
+    slot[s].destination := f;
+  end;
+end;
+
+ruleset s: slot_t do
+  rule "install op translated"
+    slot[s].state = SLOT_INSTALL
+  ==>
+  begin
+    alias entry: table[slot[s].page] do
+      -- Refuse a page already in the tier or migrating
+      if channel(entry.frame) = channel(slot[s].destination) | entry.migrating then
+        free[slot[s].destination] := true;
+        release_slot(s);
+      else
+        entry.migrating := true;
+        slot[s].source := entry.frame;
+        slot[s].state := SLOT_ACTIVE;
+        slot[s].aborted := false;
+        slot[s].held := 0;
+        for l: line_t do
+          slot[s].line[l] := NOT_COPIED;
+          slot[s].phase[l] := COPY_IDLE;
+        end;
+      end;
+    end;
+  end;
+end;
+
+-- Send copy tokens
+
+ruleset s: slot_t; l: line_t do
+  rule "copy token sent"
+    slot[s].state = SLOT_ACTIVE & !slot[s].aborted &
+    slot[s].line[l] = NOT_COPIED & slot[s].phase[l] = COPY_IDLE &
+    credits > 0
+  ==>
+  begin
+    credits := credits - 1;
+    slot[s].phase[l] := TOKEN_BANK;
+  end;
+
+  -- A token that reaches translation after an abort is dropped there
+  rule "copy token translated"
+    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = TOKEN_BANK
+  ==>
+  var
+    e: queue_entry_t;
+  begin
+    if slot[s].aborted then
+      credits := credits + 1;
+      slot[s].phase[l] := COPY_IDLE;
+    else
+      slot[s].line[l] := COPYING;
+      slot[s].phase[l] := TOKEN_QUEUED;
+      undefine e;
+      e.token := true;
+      e.slot := s;
+      e.line := l;
+      push(channel(slot[s].source), e);
+    end;
+  end;
+end;
+
+-- Serve sub-queue heads
+
+ruleset c: channel_t do
+  rule "copy token leaves sub-queue"
+    queue[c].count > 0 & queue[c].entry[0].token
+  ==>
+  var
+    s: slot_t;
+    l: line_t;
+  begin
+    s := queue[c].entry[0].slot;
+    l := queue[c].entry[0].line;
+    pop(c);
+    if slot[s].state = SLOT_FREE | slot[s].state = SLOT_INSTALL then
+      error "copy token for a slot that is not migrating";
+    elsif slot[s].aborted then
+      if slot[s].state = SLOT_ACTIVE then
+        slot[s].phase[l] := COPY_IDLE;
+      end;
+    elsif slot[s].state != SLOT_ACTIVE | slot[s].phase[l] != TOKEN_QUEUED then
+      error "copy token the slot does not expect";
+    else
+      slot[s].phase[l] := READ_WAIT;
+    end;
+  end;
+
+  rule "host access issued"
+    head_is_host(c) &
+    held_released(head_tag(c), head_half(c)) &
+    !hazard(head_tag(c), head_half(c))
+  ==>
+  var
+    t: tag_t;
+    k: half_t;
+  begin
+    t := head_tag(c);
+    k := head_half(c);
+    pop(c);
+    if host[t].half[k].status != HALF_QUEUED then
+      error "queued half in an unexpected state";
+    end;
+    if host[t].half[k].held then
+      host[t].half[k].held := false;
+      resolve_held(host[t].slot);
+      forget_slot(t);
+    end;
+    host[t].half[k].status := HALF_OUTSTANDING;
+  end;
+
+  rule "held destination half dropped"
+    head_is_host(c) & head_half(c) = 1 &
+    host[head_tag(c)].half[1].held & slot[host[head_tag(c)].slot].aborted
+  ==>
+  var
+    t: tag_t;
+  begin
+    t := head_tag(c);
+    pop(c);
+    resolve_held(host[t].slot);
+    host[t].half[1].held := false;
+    forget_slot(t);
+    finish_half(t, 1);
+  end;
+end;
+
+-- Copy lines
+
+ruleset s: slot_t; l: line_t do
+  rule "copy read issued"
+    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = READ_WAIT &
+    !write_outstanding(slot[s].source, l)
+  ==>
+  begin
+    slot[s].phase[l] := READ_OUT;
+  end;
+
+  rule "copy read data returned"
+    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = READ_OUT
+  ==>
+  begin
+    if slot[s].aborted then
+      slot[s].phase[l] := COPY_IDLE;
+    else
+      if isundefined(memory[slot[s].source][l]) then
+        error "copy read a freed frame";
+      end;
+      slot[s].data[l] := memory[slot[s].source][l];
+      slot[s].phase[l] := WRITE_OUT;
+    end;
+  end;
+
+  rule "copy read error"
+    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = READ_OUT
+  ==>
+  begin
+    abort_slot(s);
+    slot[s].phase[l] := COPY_IDLE;
+  end;
+
+  rule "copy write response"
+    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = WRITE_OUT
+  ==>
+  begin
+    memory[slot[s].destination][l] := slot[s].data[l];
+    undefine slot[s].data[l];
+    slot[s].phase[l] := COPY_IDLE;
+    if !slot[s].aborted then
+      if slot[s].line[l] != COPYING then
+        error "copy done for a line that is not copying";
+      end;
+      slot[s].line[l] := COPIED;
+    end;
+  end;
+
+  -- Leave the failed line unknown
+  rule "copy write error"
+    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = WRITE_OUT
+  ==>
+  begin
+    undefine memory[slot[s].destination][l];
+    undefine slot[s].data[l];
+    slot[s].phase[l] := COPY_IDLE;
+    abort_slot(s);
+  end;
+end;
+
+-- Commit or abort
+
+ruleset s: slot_t do
+  rule "commit op translated"
+    slot[s].state = SLOT_ACTIVE & !slot[s].aborted &
+    forall l: line_t do slot[s].line[l] = COPIED endforall
+  ==>
+  begin
+    alias entry: table[slot[s].page] do
+      if !entry.migrating | entry.frame != slot[s].source then
+        error "commit for an entry that is not migrating";
+      end;
+      entry.frame := slot[s].destination;
+      entry.migrating := false;
+    end;
+    defer(slot[s].source);
+    slot[s].state := SLOT_DRAIN;
+    if slot[s].held = 0 then
+      release_slot(s);
+    end;
+  end;
+
+  -- Wait for issued copies and for every token still in a sub-queue
+  rule "abort op translated"
+    slot[s].state = SLOT_ACTIVE & slot[s].aborted &
+    forall l: line_t do slot[s].phase[l] = COPY_IDLE endforall
+  ==>
+  begin
+    table[slot[s].page].migrating := false;
+    defer(slot[s].destination);
+    slot[s].state := SLOT_DRAIN;
+    if slot[s].held = 0 then
+      release_slot(s);
+    end;
+  end;
+end;
+
+-- Advance epochs and release frames
+
+-- Epochs are kept as ages from the current one. A deferred entry four
+-- epochs old aliases to the current epoch as the 2-bit ring index does.
+rule "epoch advanced"
+  inflight[EPOCHS - 1] = 0
+==>
+begin
+  for a := EPOCHS - 1 to 1 by -1 do
+    inflight[a] := inflight[a - 1];
+  end;
+  inflight[0] := 0;
+
+  for t: tag_t do
+    for k: half_t do
+      if host[t].half[k].status != HALF_NONE then
+        host[t].half[k].age := host[t].half[k].age + 1;
+      end;
+    end;
+  end;
+
+  for i := 0 to FRAMES - 1 do
+    if i < deferred.count then
+      deferred.age[i] := (deferred.age[i] + 1) % EPOCHS;
+    end;
+  end;
+end;
+
+rule "deferred frame released"
+  deferred.count > 0 &
+  deferred.age[0] != 0 &
+  forall a: age_t do
+    a < deferred.age[0] | inflight[a] = 0
+  endforall
+==>
+var
+  f: frame_t;
+begin
+  f := deferred.frame[0];
+  for i := 0 to FRAMES - 2 do
+    if i + 1 < deferred.count then
+      deferred.frame[i] := deferred.frame[i + 1];
+      deferred.age[i] := deferred.age[i + 1];
+    end;
+  end;
+  deferred.count := deferred.count - 1;
+  undefine deferred.frame[deferred.count];
+  undefine deferred.age[deferred.count];
+  free[f] := true;
+  undefine memory[f];
+end;
+
+-- Complete host accesses in any order. An access is performed and answered
+-- in one step, because nothing waits on a performed access before its
+-- response.
+
+ruleset t: tag_t; k: half_t do
+  rule "memory completes host access"
+    host[t].half[k].status = HALF_OUTSTANDING
+  ==>
+  var
+    f: frame_t;
+  begin
+    f := host[t].half[k].frame;
+    if host[t].write then
+      memory[f][host[t].line] := host[t].value;
+    elsif isundefined(memory[f][host[t].line]) then
+      error "host read returned data of a freed frame";
+    elsif memory[f][host[t].line] != host[t].value then
+      error "host read did not return the last write";
+    end;
+    finish_half(t, k);
+  end;
+end;
+
+-- Check ownership
+
+function mapped(f: frame_t): boolean;
+begin
+  return exists p: page_t do table[p].frame = f endexists;
+end;
+
+function deferred_holds(f: frame_t): boolean;
+begin
+  return exists i: 0..FRAMES-1 do
+    i < deferred.count & deferred.frame[i] = f
+  endexists;
+end;
+
+function pending_destination(f: frame_t): boolean;
+begin
+  return exists s: slot_t do
+    (slot[s].state = SLOT_INSTALL | slot[s].state = SLOT_ACTIVE) &
+    slot[s].destination = f
+  endexists;
+end;
+
+function owner_records(): 0..FRAMES + PAGES + SLOTS + FRAMES;
+var
+  n: 0..FRAMES + PAGES + SLOTS + FRAMES;
+begin
+  n := PAGES + deferred.count;
+  for f: frame_t do
+    if free[f] then
+      n := n + 1;
+    end;
+  end;
+  for s: slot_t do
+    if slot[s].state = SLOT_INSTALL | slot[s].state = SLOT_ACTIVE then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function frame_referenced(f: frame_t): boolean;
+begin
+  return
+    (exists t: tag_t do exists k: half_t do
+       host[t].half[k].status != HALF_NONE & host[t].half[k].frame = f
+     endexists endexists) |
+    (exists s: slot_t do exists l: line_t do
+       slot[s].state = SLOT_ACTIVE &
+       (((slot[s].phase[l] = TOKEN_QUEUED | slot[s].phase[l] = READ_WAIT |
+          slot[s].phase[l] = READ_OUT) & slot[s].source = f) |
+        (slot[s].phase[l] = WRITE_OUT & slot[s].destination = f))
+     endexists endexists);
+end;
+
+-- Every frame is mapped, free, deferred or a pending destination. With as
+-- many owner records as frames, each frame has exactly one.
+invariant "every frame has exactly one owner"
+  owner_records() = FRAMES &
+  forall f: frame_t do
+    free[f] | mapped(f) | deferred_holds(f) | pending_destination(f)
+  endforall;
+
+invariant "no frame reused while an access to it is queued or outstanding"
+  forall f: frame_t do
+    (free[f] |
+     exists s: slot_t do
+       slot[s].state = SLOT_INSTALL & slot[s].destination = f
+     endexists) -> !frame_referenced(f)
+  endforall;
+
+invariant "lookup table matches migrating bits"
+  forall p: page_t do
+    table[p].migrating =
+      exists s: slot_t do
+        slot[s].state = SLOT_ACTIVE & slot[s].page = p
+      endexists
+  endforall;
+
+-- Check data
+
+invariant "memory holds the last write of every idle line"
+  forall p: page_t do forall l: line_t do
+    (exists t: tag_t do
+       host[t].busy & host[t].write & host[t].page = p & host[t].line = l
+     endexists) |
+    (!isundefined(memory[table[p].frame][l]) &
+     memory[table[p].frame][l] = shadow[p][l])
+  endforall endforall;
+
+-- Check order
+
+invariant "no conflicting accesses to one frame line outstanding"
+  forall t: tag_t do forall u: tag_t do forall k: half_t do forall j: half_t do
+    t = u |
+    host[t].half[k].status != HALF_OUTSTANDING |
+    host[u].half[j].status != HALF_OUTSTANDING |
+    host[t].half[k].frame != host[u].half[j].frame |
+    host[t].line != host[u].line |
+    !host[t].write & !host[u].write
+  endforall endforall endforall endforall;
+
+-- Check bookkeeping
+
+function tokens_in_bank(): credit_t;
+var
+  n: credit_t;
+begin
+  n := 0;
+  for s: slot_t do
+    for l: line_t do
+      if slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = TOKEN_BANK then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+invariant "entry credits conserved"
+  credits + queue[0].count + queue[1].count + tokens_in_bank() = CREDITS;
+
+function held_halves(s: slot_t): count_t;
+var
+  n: count_t;
+begin
+  n := 0;
+  for t: tag_t do
+    for k: half_t do
+      if host[t].half[k].status = HALF_QUEUED & host[t].half[k].held &
+         host[t].slot = s then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+invariant "held count matches held halves"
+  forall s: slot_t do
+    slot[s].state = SLOT_FREE | slot[s].state = SLOT_INSTALL |
+    slot[s].held = held_halves(s)
+  endforall;
+
+invariant "held halves name a live slot"
+  forall t: tag_t do forall k: half_t do
+    host[t].half[k].status != HALF_QUEUED | !host[t].half[k].held |
+    slot[host[t].slot].state = SLOT_ACTIVE |
+    slot[host[t].slot].state = SLOT_DRAIN
+  endforall endforall;
+
+invariant "every half in flight is counted in its epoch"
+  forall t: tag_t do forall k: half_t do
+    host[t].half[k].status = HALF_NONE | inflight[host[t].half[k].age] > 0
+  endforall endforall;
+
+-- Cover the colliding cases
+
+cover "write split and held while its line copies"
+  exists t: tag_t do host[t].half[1].status = HALF_QUEUED & host[t].half[1].held endexists;
+
+cover "copy read waits for an earlier host write"
+  exists s: slot_t do exists l: line_t do
+    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = READ_WAIT &
+    write_outstanding(slot[s].source, l)
+  endexists endexists;
+
+cover "held destination half queued in an aborted slot"
+  exists t: tag_t do
+    host[t].half[1].status = HALF_QUEUED & host[t].half[1].held &
+    slot[host[t].slot].aborted
+  endexists;
+
+cover "committed slot drains held halves"
+  exists s: slot_t do slot[s].state = SLOT_DRAIN & !slot[s].aborted endexists;
+
+cover "aborted slot drains held halves"
+  exists s: slot_t do slot[s].state = SLOT_DRAIN & slot[s].aborted endexists;
+
+cover "copy token queued behind an abort"
+  exists s: slot_t do exists l: line_t do
+    slot[s].state = SLOT_ACTIVE & slot[s].aborted & slot[s].phase[l] = TOKEN_QUEUED
+  endexists endexists;
+
+cover "source access outstanding after commit"
+  exists t: tag_t do exists k: half_t do
+    host[t].half[k].status = HALF_OUTSTANDING & !mapped(host[t].half[k].frame)
+  endexists endexists;
+
+cover "reused far frame is a destination"
+  exists s: slot_t do
+    slot[s].state = SLOT_ACTIVE & slot[s].destination >= NEAR_FRAMES
+  endexists;
+
+cover "oldest epoch has a request in flight"
+  inflight[EPOCHS - 1] > 0;
+
+cover "deferred frame waits for an older epoch"
+  deferred.count > 0 & deferred.age[0] > 0 & inflight[deferred.age[0]] > 0;
+
+-- Check progress
+
+liveness "every request and migration completes"
+  (forall t: tag_t do !host[t].busy endforall) &
+  (forall s: slot_t do slot[s].state = SLOT_FREE endforall);
