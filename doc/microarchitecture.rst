@@ -179,9 +179,20 @@ translation stage in one cycle is visible to the next operation.
    the deferred-free queue with the current epoch. The slot record is kept
    until no held half that names it is left in any queue.
 7. Abort. A copy error aborts the slot. Tokens and copies not yet issued are
-   dropped, held destination halves are dropped and held source halves
-   released. Once every issued copy access has completed, the abort operation
-   clears the migrating bit, and D enters the deferred-free queue.
+   dropped, held destination halves are dropped (also when their line is
+   already copied) and held source halves released. A token that reaches the
+   translation stage after the abort is dropped there and returns its credit.
+   Once every token of the slot has left its sub-queue and every issued copy
+   access has completed, the abort operation clears the migrating bit, and D
+   enters the deferred-free queue. Writes to copied lines between the copy
+   error and the abort operation are still mirrored, and the deferred entry of
+   D, tagged at the abort operation, covers them.
+
+The protocol was model-checked with rumur before the RTL was written (see
+``model/README.rst`` for sizes and omissions). The model found that an abort
+could free its slot while a token of the slot was still queued. The token would
+then have named a free or reused slot at its sub-queue head, so the abort waits
+for every token, as step 7 says.
 
 Epochs
 ------
@@ -204,6 +215,13 @@ the RAM-read stage also take the change made in the previous cycle, because the
 RAM returns old data when a set is read and written in the same cycle. Two
 fills or relocks of one set are never in the read and way-select stages
 together.
+
+The cycle model of the bank pipeline found two more rules, which the RTL
+follows. A way whose line has an MSHR with replays pending is never chosen as a
+victim, because a replay that misses would join its own MSHR and wait forever.
+A fill is granted only while the write-back buffer has room for the victim of
+every fill in the pipeline. A lookup or migration operation whose table line
+has an open MSHR parks on it even on a hit.
 
 The accessed bits of each way sit in a RAM of their own with one write enable
 per bit, so the translation stage sets or clears a bit without writing the
