@@ -96,8 +96,12 @@ Hit path
      - AR or AW valid
 
 The response path takes at most four cycles from an R beat to the host
-response: the data lands in the tracker buffer, the completion is offered to
-the egress, which writes the read-return buffer and sends the response.
+response. The beat is registered at the channel input. When its host has
+nothing waiting, the completion is offered from the channel's output register
+in the next cycle, while the tracker buffer is written as a fall-back. The
+egress registers the completion and, when its queue is empty and a credit is
+held, loads it straight into the response register. Otherwise the data waits
+in the read-return buffer.
 
 Reservations
 ------------

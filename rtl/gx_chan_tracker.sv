@@ -149,10 +149,13 @@ module gx_chan_tracker
   logic [TRACKER_W-1:0] pick_tracker;
   logic taken;
 
+  logic bypass;
   logic cpl_hold;
+  logic cpl_bypass;
   logic [TRACKER_W-1:0] cpl_tracker;
   gx_cpl_t cpl_info;
   logic [GX_DATA_W-1:0] buffer_data;
+  logic [GX_DATA_W-1:0] bypass_data;
 
   logic r_fault_event;
   logic b_fault_event;
@@ -278,7 +281,7 @@ module gx_chan_tracker
   end
 
   // Order the completion events
-  assign event_valid[0] = r_valid;
+  assign event_valid[0] = r_valid && !bypass;
   assign event_host[0] = r_owner;
   assign event_tracker[0] = r_id;
   assign event_valid[1] = b_valid;
@@ -327,6 +330,13 @@ module gx_chan_tracker
 
   assign pick = pick_valid;
   assign pick_tracker = list_head[pick_host];
+
+  // Send a read straight to the output
+  // A read beat whose host has nothing listed goes to the output register in
+  // the cycle after the beat, when no list competes for it. The buffer is
+  // still written, and the list remains the way in when the output is busy.
+  assign bypass = r_valid && output_free && cpl_ready[r_owner] && (list_count[r_owner] == '0)
+      && !(taken && cpl_host == r_owner) && (pick_request == '0);
 
   // Find each event's predecessor in its host list
   // The tail is linked even when a pick empties the list in the same cycle.
@@ -463,11 +473,21 @@ module gx_chan_tracker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpl_valid <= 1'b0;
+      cpl_bypass <= 1'b0;
       cpl_info <= '0;
       cpl_tracker <= '0;
     end else if (!cpl_hold) begin
-      cpl_valid <= pick;
-      if (pick) begin
+      cpl_valid  <= pick || bypass;
+      cpl_bypass <= bypass;
+      if (bypass) begin
+        cpl_tracker <= r_id;
+        cpl_info.op <= GX_OP_READ;
+        cpl_info.host <= GX_HOST_W'(r_owner);
+        cpl_info.tag <= r_tag;
+        cpl_info.pair <= 1'b0;
+        cpl_info.status <= r_error ? GX_STATUS_MEM_ERROR : GX_STATUS_OKAY;
+        cpl_info.data <= '0;
+      end else if (pick) begin
         cpl_tracker <= pick_tracker;
         cpl_info.op <= pick_write ? GX_OP_WRITE : GX_OP_READ;
         cpl_info.host <= GX_HOST_W'(pick_host);
@@ -479,9 +499,21 @@ module gx_chan_tracker
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (bypass) begin
+      bypass_data <= r_data;
+    end
+  end
+
   always_comb begin
     cpl = cpl_info;
-    cpl.data = (cpl_info.op == GX_OP_READ) ? buffer_data : '0;
+    if (cpl_info.op != GX_OP_READ) begin
+      cpl.data = '0;
+    end else if (cpl_bypass) begin
+      cpl.data = bypass_data;
+    end else begin
+      cpl.data = buffer_data;
+    end
   end
 
   assign free_valid = taken;
@@ -671,6 +703,20 @@ module gx_chan_tracker
 
   a_pick_grant :
   assert property (@(posedge clk) disable iff (!rst_n) pick |-> pick_grant[pick_host]);
+
+  a_bypass_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bypass |-> !pick && !cpl_hold && list_count[r_owner] == '0);
+
+  a_bypass_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl_bypass |-> cpl_info.op == GX_OP_READ && !cpl_info.pair);
+
+  c_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n) bypass);
+
+  c_bypass_held :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl_bypass && cpl_hold);
 
   c_read_fault_backlog :
   cover property (@(posedge clk) disable iff (!rst_n) r_fault_count == 2'd2);

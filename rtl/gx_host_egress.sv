@@ -129,13 +129,18 @@ module gx_host_egress
 
   // Send stage
   logic [CREDIT_W-1:0] credits;
+  logic bypass;
+  logic send_head;
   logic send;
   logic drop;
   logic pop;
+  logic release_tag;
   gx_op_e rsp_op;
   logic [GX_TAG_W-1:0] rsp_tag;
   gx_status_e rsp_status;
   logic rsp_with_data;
+  logic rsp_bypass;
+  logic [GX_DATA_W-1:0] bypass_data;
 
   // Credit stall
   logic waiting;
@@ -193,8 +198,8 @@ module gx_host_egress
   assign picked_error = picked.status != GX_STATUS_OKAY;
   assign first_half = !picked_read && picked.pair && !pair_seen[picked.tag];
   assign second_half = !picked_read && picked.pair && pair_seen[picked.tag];
-  assign push_cpl = chan_pick && !first_half;
-  assign store_data = chan_pick && picked_read && !picked_error;
+  assign push_cpl = chan_pick && !first_half && !bypass;
+  assign store_data = chan_pick && picked_read && !picked_error && !bypass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -250,7 +255,7 @@ module gx_host_egress
       .DEPTH(ROWS)
   ) u_read_return (
       .clk(clk),
-      .read_enable(send && head_data),
+      .read_enable(send_head && head_data),
       .read_address(head.row),
       .read_data(read_data),
       .write_enable(store_data),
@@ -349,12 +354,20 @@ module gx_host_egress
   assign head_valid = queue_count != '0;
   assign head_data = (head.op == GX_OP_READ) && (head.status == GX_STATUS_OKAY);
 
+  // Send a completion straight out when nothing is queued
+  // The queue is empty and a credit is held, so the completion skips the queue
+  // and the read-return buffer, and its data waits in its own register.
+  assign bypass = running && chan_pick && !first_half && !flush_req && (credits != '0)
+      && (queue_count == '0);
+
   // Send or drop the head
   // During a flush responses are dropped without credits, and the credits the
   // host gave before are forgotten.
-  assign send = running && head_valid && !flush_req && (credits != '0);
+  assign send_head = running && head_valid && !flush_req && (credits != '0);
   assign drop = running && head_valid && flush_req;
-  assign pop = send || drop;
+  assign send = send_head || bypass;
+  assign pop = send_head || drop;
+  assign release_tag = pop || bypass;
   assign row_free_push = pop && head_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -374,22 +387,37 @@ module gx_host_egress
       rsp_tag <= '0;
       rsp_status <= GX_STATUS_OKAY;
       rsp_with_data <= 1'b0;
+      rsp_bypass <= 1'b0;
       tag_release_valid <= 1'b0;
       tag_release_tag <= '0;
       rsp_entry_release <= 1'b0;
     end else begin
       rsp_valid <= send;
-      rsp_with_data <= send && head_data;
-      if (send) begin
+      rsp_with_data <= (send_head && head_data)
+          || (bypass && cpl_entry.op == GX_OP_READ && cpl_entry.status == GX_STATUS_OKAY);
+      rsp_bypass <= bypass;
+      if (bypass) begin
+        rsp_op <= cpl_entry.op;
+        rsp_tag <= cpl_entry.tag;
+        rsp_status <= cpl_entry.status;
+      end else if (send_head) begin
         rsp_op <= head.op;
         rsp_tag <= head.tag;
         rsp_status <= head.status;
       end
-      tag_release_valid <= pop;
-      if (pop) begin
+      tag_release_valid <= release_tag;
+      if (bypass) begin
+        tag_release_tag <= cpl_entry.tag;
+      end else if (pop) begin
         tag_release_tag <= head.tag;
       end
-      rsp_entry_release <= pop && (head.op == GX_OP_READ);
+      rsp_entry_release <= (pop && head.op == GX_OP_READ) || (bypass && picked_read);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bypass && picked_read) begin
+      bypass_data <= picked.data;
     end
   end
 
@@ -398,7 +426,9 @@ module gx_host_egress
     rsp.op = rsp_op;
     rsp.tag = rsp_tag;
     rsp.status = rsp_status;
-    rsp.data = rsp_with_data ? read_data : '0;
+    if (rsp_with_data) begin
+      rsp.data = rsp_bypass ? bypass_data : read_data;
+    end
   end
 
   // Time a credit stall
@@ -484,6 +514,20 @@ module gx_host_egress
     !(push_err && queued[err_entry.tag]) && !(push_cpl && queued[cpl_entry.tag])
         && !(push_err && push_cpl && err_entry.tag == cpl_entry.tag));
 
+  a_bypass_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bypass |-> !queued[cpl_entry.tag] && !(push_err && err_entry.tag == cpl_entry.tag));
+
+  a_bypass_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bypass |-> !head_valid && !push_cpl && !store_data);
+
+  c_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n) bypass);
+
+  c_bypass_with_error :
+  cover property (@(posedge clk) disable iff (!rst_n) bypass && push_err);
+
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(queue_count) + 32'(push_err) + 32'(push_cpl) - 32'(pop) <= QUEUE_DEPTH);
@@ -493,6 +537,9 @@ module gx_host_egress
 
   a_credit_on_send :
   assert property (@(posedge clk) disable iff (!rst_n) send |-> credits != '0);
+
+  a_one_send :
+  assert property (@(posedge clk) disable iff (!rst_n) !(send_head && bypass));
 
   a_response_had_credit :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> $past(
@@ -523,7 +570,7 @@ module gx_host_egress
     chan_pick |-> picked.status inside {GX_STATUS_OKAY, GX_STATUS_MEM_ERROR});
 
   a_release_follows_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_release_valid == $past(pop));
+  assert property (@(posedge clk) disable iff (!rst_n) tag_release_valid == $past(release_tag));
 
   a_inputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

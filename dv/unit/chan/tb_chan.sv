@@ -1257,8 +1257,8 @@ module tb;
       if (ar_mark - 1 - append_mark > 3) begin
         fail($sformatf("AR came %0d cycles after the append, budget 3", ar_mark - 1 - append_mark));
       end
-      if (cpl_mark - r_mark > 3) begin
-        fail($sformatf("completion came %0d cycles after R, budget 3", cpl_mark - r_mark));
+      if (cpl_mark - r_mark > 2) begin
+        fail($sformatf("completion came %0d cycles after R, budget 2", cpl_mark - r_mark));
       end
     end
     measure_latency = 1'b0;

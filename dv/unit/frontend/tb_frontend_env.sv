@@ -393,7 +393,9 @@ module tb_frontend_env
 
   // Latency probe
   int last_cpl_cycle[GX_TAGS];
+  bit last_cpl_error[GX_TAGS];
   int worst_latency;
+  int worst_error_latency;
   bit measure_latency;
 
   // Reset the models
@@ -401,6 +403,7 @@ module tb_frontend_env
     for (int t = 0; t < GX_TAGS; t++) begin
       tags[t] = empty_tag();
       last_cpl_cycle[t] = 0;
+      last_cpl_error[t] = 0;
     end
     outstanding = 0;
     reads_past_decoder = 0;
@@ -575,6 +578,7 @@ module tb_frontend_env
       tags[t].done = 1;
       tags[t].done_cycle = cycle;
       last_cpl_cycle[t] = cycle;
+      last_cpl_error[t] = 1;
       if (tags[t].op == GX_OP_READ) begin
         reads_past_decoder++;
       end
@@ -630,7 +634,11 @@ module tb_frontend_env
         end
       end
       check(tag_release_valid && tag_release_tag == rsp.tag, "tag release with the response");
-      if (measure_latency) begin
+      if (measure_latency && last_cpl_error[t]) begin
+        if (cycle - last_cpl_cycle[t] > worst_error_latency) begin
+          worst_error_latency = cycle - last_cpl_cycle[t];
+        end
+      end else if (measure_latency) begin
         if (cycle - last_cpl_cycle[t] > worst_latency) begin
           worst_latency = cycle - last_cpl_cycle[t];
         end
@@ -934,6 +942,7 @@ module tb_frontend_env
         tags[t].done = 1;
         tags[t].done_cycle = cycle;
         last_cpl_cycle[t] = cycle;
+        last_cpl_error[t] = 1;
       end
     end
 
@@ -973,6 +982,7 @@ module tb_frontend_env
           tags[t].done_cycle = cycle;
         end
         last_cpl_cycle[t] = cycle;
+        last_cpl_error[t] = 0;
         jobs[c][j].valid = 0;
         present_job[c] = -1;
       end
@@ -1179,7 +1189,8 @@ module tb_frontend_env
     p_send = 0;
     run(30);
     measure_latency = 1;
-    worst_latency   = 0;
+    worst_latency = 0;
+    worst_error_latency = 0;
     for (int n = 0; n < 40; n++) begin
       p_send = 100;
       run(1);
@@ -1187,8 +1198,12 @@ module tb_frontend_env
       run(40);
     end
     measure_latency = 0;
-    check(worst_latency > 0 && worst_latency <= 3, $sformatf(
+    check(worst_latency > 0 && worst_latency <= 2, $sformatf(
           "completion to response took %0d cycles when idle", worst_latency));
+    check(worst_error_latency <= 3, $sformatf(
+          "error to response took %0d cycles when idle", worst_error_latency));
+    $display("[%s] idle response latency: completion %0d cycles, error %0d cycles", NAME,
+             worst_latency, worst_error_latency);
     quiesce("basic");
   endtask
 
