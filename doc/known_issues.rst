@@ -48,3 +48,15 @@ data corruption or hang.
    * - ``TABLE_WRITE`` fault of a table-init write
      - Limitation
      - It carries no address.
+   * - A bypassed completion held at the channel output
+     - Test gap
+     - The channel offers a read completion from a bypass register in the
+       cycle after its R beat. No test holds such a completion waiting (the
+       egress lowers its ready only after a take), so only an assertion that a
+       waiting completion stays stable protects that case.
+   * - Directed tests of two pipeline model counterexamples
+     - Test gap
+     - The victim choice that skips ways with replays pending and the fill
+       stall on a full write-back buffer are followed by the RTL and reached by
+       the remap unit test's random traffic, but no directed test replays the
+       model's counterexample traces.
