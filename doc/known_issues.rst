@@ -56,7 +56,7 @@ data corruption or hang.
        waiting completion stays stable protects that case.
    * - Directed tests of two pipeline model counterexamples
      - Test gap
-     - The victim choice that skips ways with replays pending and the fill
-       stall on a full write-back buffer are followed by the RTL and reached by
-       the remap unit test's random traffic, but no directed test replays the
-       model's counterexample traces.
+     - The RTL masks ways with replays pending out of the victim choice and
+       reserves write-back buffer room for every fill in the pipeline, but no
+       directed test replays the model's counterexample traces, and no check
+       shows that the unit tests reach those cases.
