@@ -38,3 +38,6 @@ equiv_command = $(EQUIV) --config $(1)
 
 # Tools that make lint, elab and test need
 FLOW_CI_TOOLS := $(SIM) $(ELAB)
+
+# Equivalence proofs of mutants, run by formal/mutants/prove.sh
+MUTANT_PROOF = JOBS=$(JOBS) bash tools/mutant_proof.sh
