@@ -85,8 +85,12 @@ MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_UNITS ?=
 MUTANT_BUILD = $(or $(SIM_BUILD),slang --timescale 1ns/1ps -q -f "$$TEST_FILES" --top "$$TEST_TOP")
 
-.PHONY: mutants
+.PHONY: mutants mutant-proofs
 
 mutants:
 	SIM_COMMAND='$(SIM_RUN)' MUTANT_BUILD_COMMAND='$(MUTANT_BUILD)' MUTANT_UNITS='$(MUTANT_UNITS)' \
 	  bash dv/mutants/run.sh $(MUTANT_TABLE) $(BUILD_DIR)/mutants
+
+# Equivalence proofs of the mutants that no test can kill
+mutant-proofs:
+	MUTANT_PROOF_COMMAND='$(MUTANT_PROOF)' bash formal/mutants/prove.sh $(BUILD_DIR)/mutant-proofs

@@ -38,6 +38,16 @@ if ((${#waiver[@]} > 2)); then
   exit 2
 fi
 
+# Read the rows proved equivalent, which formal/mutants/prove.sh checks
+proof_file=${MUTANT_PROOFS:-formal/mutants/proofs.tsv}
+declare -A proved=()
+if [[ -f $proof_file ]]; then
+  while IFS=$'\t' read -r id _; do
+    [[ -z $id || $id == \#* || $id == id ]] && continue
+    proved[$id]=1
+  done <"$proof_file"
+fi
+
 # Select the rows
 rows=()
 while IFS= read -r row; do
@@ -127,6 +137,7 @@ for name in "${tests[@]}"; do
 done
 
 killed=0
+proved_count=0
 survived=0
 no_kill=0
 gone=0
@@ -173,9 +184,19 @@ for ((i = 0; i < total; i++)); do
     fi
     continue
   fi
+  if [[ -n ${proved[$id]:-} ]]; then
+    if [[ $result == survived ]]; then
+      result=proved
+      detail="$detail, proved equivalent in $proof_file"
+    else
+      result="$result although proved"
+      detail="$detail, so the proof in $proof_file or the test is wrong"
+    fi
+  fi
   echo "$result ($detail)"
   case $result in
     killed) killed=$((killed + 1)) ;;
+    proved) proved_count=$((proved_count + 1)) ;;
     survived)
       survived=$((survived + 1))
       survivors+=("$id")
@@ -192,7 +213,7 @@ for ((i = 0; i < total; i++)); do
 done
 
 # Print the summary
-echo "killed $killed, survived $survived, no kill $no_kill, line gone $gone, waived $waived"
+echo "killed $killed, proved $proved_count, survived $survived, no kill $no_kill, line gone $gone, waived $waived"
 if ((survived > 0)); then
   echo "survived: ${survivors[*]} (each needs a new test or a proof of equivalence)"
 fi
@@ -203,5 +224,5 @@ if ((gone > 0)); then
   echo "line gone: ${gone_rows[*]} (these rows leave the table for removed.tsv)"
 fi
 failed=$((survived + no_kill + gone))
-echo "$killed passed, $failed failed"
+echo "$((killed + proved_count)) passed, $failed failed"
 ((failed == 0))
