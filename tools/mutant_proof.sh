@@ -15,7 +15,7 @@ for variable in PROOF_ORIGINAL PROOF_MUTANT PROOF_TOP PROOF_FILES PROOF_DIR; do
   fi
 done
 threads=${JOBS:-2}
-library_dir=${PROOF_LIBRARY_DIR:-$FLOW_HOME/platforms/asap7/lib/NLDM}
+library_dir=${PROOF_LIBRARY_DIR:-${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM}
 libraries=(
   "$library_dir/asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz"
   "$library_dir/asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz"
