@@ -4,8 +4,9 @@ Design review
 The plan of the block was reviewed before design work by reviewers who had no
 part in it and who worked concrete cases through it. A second review of the
 plan added cases R1 to R4. Each row gives the failing case, its severity, the
-fix, and the test or run that covers it. A cover entry reads *not yet run*
-until that test exists and passes, and *open* where the fix is not built yet.
+fix, and the test or run that covers it. A test named with ``*`` runs on both
+builds. *Open* marks a fix that is not built or a target that is not measured
+yet.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -26,7 +27,7 @@ until that test exists and passes, and *open* where the fix is not built yet.
        and a table read that matches is served from the buffer. The same holds
        for list lines. The scanner's uncached fetch holds an MSHR until its
        write-back is buffered.
-     - Not yet run
+     - ``gx_top_review_large``, ``gx_top_review_small``, ``gx_remap_tb``
    * - 2
      - An aggressor's misses keep the table class at its share. With table
        traffic always ahead of copies, a victim's copy never issues, its held
@@ -34,7 +35,7 @@ until that test exists and passes, and *open* where the fix is not built yet.
      - High
      - Table and copy traffic alternate inside the class, copies with a held
        write go first, and table reads are charged to the host that missed.
-     - Not yet run
+     - ``gx_top_review_large``, ``gx_top_review_small``
    * - 3
      - A write to a copied line needs two translated-queue entries and a copy
        token needs one, but admission reserved one. With the owner's queue
@@ -44,7 +45,7 @@ until that test exists and passes, and *open* where the fix is not built yet.
      - A write reserves two entries and returns one if it is not split. The
        migration engine takes an entry credit before each token. A per-host
        limit caps the slots in use.
-     - Not yet run
+     - ``gx_top_review_large``, ``gx_top_review_small``
    * - 4
      - A table write-back fails and the line leaves the cache. The next miss
        reads the stale entry and the host gets old data with an OKAY response.
@@ -52,7 +53,7 @@ until that test exists and passes, and *open* where the fix is not built yet.
      - The line is put back in its way, locked and never evicted. Fatal status
        and interrupt. No new migration starts, running ones finish or abort,
        host traffic continues.
-     - Not yet run
+     - ``gx_top_errors_large``, ``gx_top_errors_small``, ``gx_remap_tb``
    * - 5
      - A reset in mid-traffic with R and B beats outstanding. Logic in reset
        accepts them, and after reset a late response completes a new tracker
@@ -61,7 +62,7 @@ until that test exists and passes, and *open* where the fix is not built yet.
      - ``r_ready`` and ``b_ready`` stay low in reset. The memory subordinates
        and host link controllers are reset with the block. An assertion checks
        that no response arrives for an unallocated tracker.
-     - Not yet run
+     - ``gx_top_reset_large``, ``gx_top_reset_small``, ``gx_chan_tb``
    * - 6
      - The translation stage uses an entry read two cycles earlier. A write
        that read its entry before the commit of its page goes to the old frame
@@ -70,7 +71,7 @@ until that test exists and passes, and *open* where the fix is not built yet.
      - Every line change is made at the translation stage and forwarded to
        younger operations on the same set, which redo their way select. Access
        bits are written with a bit mask.
-     - Not yet run
+     - ``gx_top_review_*``, ``gx_top_random_*``, ``gx_remap_tb``, rumur bank pipeline model
    * - 7
      - A host at its MSHR quota parks a write to line X. Another operation
        fills X, and a later read of the same host hits and returns data from
@@ -78,7 +79,7 @@ until that test exists and passes, and *open* where the fix is not built yet.
      - High
      - While a host has a parked miss in a bank, its later lookups in that
        bank park behind it.
-     - Not yet run
+     - ``gx_top_review_large``, ``gx_top_review_small``, ``gx_remap_tb``
    * - 8
      - An aggressor missing most of the time fills the table share, and fills
        and replays take bank slots ahead of the round robin, so victims lose
@@ -87,14 +88,14 @@ until that test exists and passes, and *open* where the fix is not built yet.
      - Banks arbitrate by weighted round robin, a fill or replay counts as a
        grant of the host that missed, and table reads are charged to that
        host on the near channel. The class limiter paces issue.
-     - Not yet run
+     - Open: the isolation target is not measured yet
    * - 9
      - At a short epoch and a one-eighth share, eight epochs carry too few
        promotions for the Zipf target.
      - High
      - The epoch period defaults to 2^22 cycles and is programmable. The
        deferred-free queue keeps its body in near memory.
-     - Not yet run
+     - ``gx_top_dfq_*`` (spill and refill). The Zipf target is not measured yet
    * - 10
      - The promotion threshold counts a whole epoch while current counts start
        at zero, so nothing qualifies until late in each epoch.
@@ -107,41 +108,41 @@ until that test exists and passes, and *open* where the fix is not built yet.
        load one bank and cap translation.
      - Medium
      - The bank is the XOR of table-line bits [1:0], [3:2] and [5:4].
-     - Not yet run
+     - Open: translation throughput is not measured yet
    * - 12
      - A pool larger than the far frame count maps two pages to one far frame
        at table-init.
      - Medium
      - Table-init refuses a pool larger than the far frame count.
-     - Not yet run
+     - ``gx_top_regs_large``, ``gx_top_regs_small``
    * - 13
      - A host that withholds response credits keeps its translated requests
        from issuing, and the oldest epoch never drains.
      - Medium
      - Epoch counts end at memory completion. A response held past the credit
        timeout logs a fault and raises the interrupt.
-     - Not yet run
+     - ``gx_top_flush_large``, ``gx_top_flush_small``
    * - 14
      - A pin passes its check while an install of the same page waits, and the
        pinned page then migrates.
      - Medium
      - Only the policy engine sends migration requests, and a pin of a page
        with a requested or running migration waits for its end.
-     - Not yet run
+     - ``gx_top_review_*``, ``gx_control_tb``
    * - R1
      - Two writes of one host to one line issue with different AXI IDs, and
        memory applies them in reverse order. Mirrored copies can also differ.
      - High
      - A head is not issued while an older access of the same host to the same
        line is outstanding on the channel, unless both are reads.
-     - Not yet run
+     - ``gx_top_review_*``, ``gx_top_random_*``, ``gx_chan_tb``, rumur migration model
    * - R2
      - Two write-backs of one table line are in flight together and the older
        lands last, undoing a commit. List lines fail the same way.
      - High
      - At most one write of a table or list line is in flight. A newer one
        waits in the buffer, and reads are served from the newest copy.
-     - Not yet run
+     - ``gx_top_review_*``, ``gx_remap_tb``, ``epoch_large``, rumur bank pipeline model
    * - R3
      - After an abort, the destination frame is freed while a copy of the
        aborted page is still queued. The frame is reused and the late copy
@@ -149,7 +150,7 @@ until that test exists and passes, and *open* where the fix is not built yet.
      - High
      - An abort cancels the tokens and copies not yet issued and waits for
        every issued copy access before the destination frame is freed.
-     - Not yet run
+     - ``gx_top_review_*``, ``migrate_large``, rumur migration model
    * - R4
      - A host that returns response credits slowly holds channel trackers,
        because trackers are freed when responses are sent. Its translated
@@ -158,4 +159,4 @@ until that test exists and passes, and *open* where the fix is not built yet.
      - High
      - Every read reserves an entry in its host's read-return buffer before it
        is translated, and the tracker is freed when the data moves there.
-     - Not yet run
+     - ``gx_top_review_*``, ``gx_top_flush_*``
