@@ -101,7 +101,7 @@ package gx_pkg;
       bank_queue_depth: 8,
       xq_depth: 8,
       class_depth: 4,
-      copy_buffers: 16,
+      copy_buffers: 64,
       stack_top: 64,
       dfq_top: 32,
       pin_entries: 64,
