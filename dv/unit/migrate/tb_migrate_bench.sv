@@ -19,7 +19,8 @@ module tb_migrate_bench
   localparam int BANK_QUEUE_LIMIT = 4;
   localparam longint NEAR_BASE = 'h4_0000;
   localparam longint FAR_BASE = 'h80_0000;
-  localparam longint CYCLE_LIMIT = 3_000_000;
+  localparam longint CYCLE_LIMIT = 200_000;
+  localparam longint COMMIT_WAIT = 12;
 
   typedef enum int {
     FRAME_FREE,
@@ -63,6 +64,7 @@ module tb_migrate_bench
     int writes_live;
     int held_pending;
     int retries;
+    int ready_wait;
     longint drained_cycle;
   } slot_record_t;
 
@@ -198,6 +200,8 @@ module tb_migrate_bench
   int count_held = 0;
   int count_faults = 0;
   int count_abort_busy = 0;
+  int count_commit_timed = 0;
+  int commit_wait_max = 0;
 
   gx_migrate #(
       .CFG(CFG)
@@ -369,6 +373,7 @@ module tb_migrate_bench
     item.writes_live = 0;
     item.held_pending = 0;
     item.retries = 0;
+    item.ready_wait = 0;
     item.drained_cycle = -100;
     return item;
   endfunction
@@ -602,6 +607,17 @@ module tb_migrate_bench
     int slot;
     int index;
     gx_mop_t op;
+
+    // Count the ready cycles of every copied slot
+    for (int other = 0; other < SLOTS; other++) begin
+      if (record[other].valid && record[other].copied_ok == '1 && !record[other].commit_done
+          && mop_ready[bank_of_page(
+              page_number(record[other].page)
+          )][record[other].host]) begin
+        record[other].ready_wait++;
+      end
+    end
+
     for (int bank = 0; bank < BANKS; bank++) begin
       if (!mop_valid[bank]) continue;
       op = mop[bank];
@@ -660,6 +676,15 @@ module tb_migrate_bench
                 $sformatf("commit of slot %0d before every line was copied", slot));
           check(record[slot].tokens_live == 0 && record[slot].writes_live == 0,
                 "commit with copies in flight");
+          // Time the first commit in cycles its port was ready
+          // Only a failed table fetch may hold a commit for the retry tick.
+          if (record[slot].retries == 0) begin
+            int waited = record[slot].ready_wait;
+            count_commit_timed++;
+            if (waited > commit_wait_max) commit_wait_max = waited;
+            check(waited <= COMMIT_WAIT, $sformatf(
+                  "commit of slot %0d offered after %0d ready cycles", slot, waited));
+          end
         end
         default: begin
           check(record[slot].valid && record[slot].error_seen, "abort without a copy error");
@@ -1114,7 +1139,7 @@ module tb_migrate_bench
     repeat (count) @(negedge clk);
   endtask
 
-  task automatic wait_idle(string phase, int limit = 400_000);
+  task automatic wait_idle(string phase, int limit = 20_000);
     int waited = 0;
     while (!models_idle() && waited < limit) begin
       @(negedge clk);
@@ -1132,7 +1157,7 @@ module tb_migrate_bench
     return live[index].valid;
   endfunction
 
-  task automatic wait_done(int index, string phase, int limit = 100_000);
+  task automatic wait_done(int index, string phase, int limit = 20_000);
     int waited = 0;
     while (request_open(
         index
@@ -1425,6 +1450,8 @@ module tb_migrate_bench
 
     $display("held pairs %0d, dropped tokens %0d, retries %0d, faults %0d, busy aborts %0d",
              count_held, count_dropped, count_retries, count_faults, count_abort_busy);
+    $display("commits timed %0d, longest wait %0d cycles", count_commit_timed, commit_wait_max);
+    check(count_commit_timed >= 20, "too few commits timed");
     $display("%0d passed, %0d failed", checks - failures, failures);
     if (failures != 0) $error("tb_migrate: FAIL");
     else $display("tb_migrate: PASS");

@@ -293,6 +293,7 @@ module gx_remap_tb #(
   int extra_read_delay[int];
   int extra_write_delay[int];
   bit release_write[int];
+  bit hold_read[int];
   int read_latency_max;
   int write_latency_max;
   int memory_ready_percent;
@@ -307,6 +308,7 @@ module gx_remap_tb #(
   int fault_read_count;
   int fault_write_count;
   int fatal_count;
+  int fault_hosts[$];
 
   // Host drivers
   always @(posedge clk) begin
@@ -691,6 +693,7 @@ module gx_remap_tb #(
 
       // Faults
       if (fault_valid) begin
+        fault_hosts.push_back(int'(fault.host));
         if (fault.code == GX_FAULT_TABLE_READ) begin
           fault_read_count++;
           check(read_errors_fired.size() != 0, "table read fault without a read error");
@@ -797,8 +800,11 @@ module gx_remap_tb #(
         eligible = 0;
         choice   = -1;
         foreach (memory_pending[index]) begin
-          if (memory_pending[index].chan == chan && (memory_pending[index].due <= cycle
-              || (memory_pending[index].write && release_write.exists(
+          if (memory_pending[index].chan == chan && !(!memory_pending[index].write
+              && hold_read.exists(
+                  memory_pending[index].tline
+              )) && (memory_pending[index].due <= cycle ||
+                     (memory_pending[index].write && release_write.exists(
                   memory_pending[index].tline
               )))) begin
             eligible++;
@@ -1155,6 +1161,7 @@ module gx_remap_tb #(
     extra_read_delay.delete();
     extra_write_delay.delete();
     release_write.delete();
+    hold_read.delete();
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -1426,6 +1433,7 @@ module gx_remap_tb #(
       test_write_back_buffer();
       test_dense_set();
       test_table_read_error();
+      test_fault_pair();
       test_write_back_error();
       test_locked_set();
       test_round_trip();

@@ -464,6 +464,100 @@ task automatic test_table_read_error();
   $display("[%0d] table read error: %0d error completions", cycle, terr_count - terr_before);
 endtask
 
+// Read errors on both near channels in one cycle give two faults
+// Each pair is run once after an even and once after an odd number of faults,
+// because the fault queues alternate and a pair can meet either turn.
+task automatic fault_pair_round(input int round);
+  int host[2];
+  int tline[2];
+  int faults_before;
+  int terr_before;
+  int waited;
+  int seen[2];
+  // Take an untouched line of some host on each channel
+  for (int chan = 0; chan < 2; chan++) begin
+    tline[chan] = -1;
+    for (int probe = 0; probe < HOSTS && tline[chan] < 0; probe++) begin
+      host[chan] = (2 * round + chan + probe) % HOSTS;
+      foreach (owned_lines[host[chan]][index]) begin
+        int candidate = owned_lines[host[chan]][index];
+        if (tline[chan] < 0 && candidate % NN == chan && !touched[candidate]
+            && !locked_line[candidate]) begin
+          tline[chan] = candidate;
+        end
+      end
+    end
+    check(tline[chan] >= 0, "an untouched table line on each channel");
+    if (tline[chan] < 0) return;
+    touched[tline[chan]] = 1;
+    read_error_armed[tline[chan]] = 1;
+    hold_read[tline[chan]] = 1;
+  end
+  faults_before = fault_read_count;
+  terr_before   = terr_count;
+  fault_hosts.delete();
+
+  // Queue both table reads, then answer them together
+  for (int chan = 0; chan < 2; chan++) begin
+    issue(host[chan], 1'b0, page_of(tline[chan], 2), 0);
+  end
+  waited = 0;
+  while ((!memory_reads.exists(
+      tline[0]
+  ) || !memory_reads.exists(
+      tline[1]
+  ) || memory_pending.size() != 2) && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(memory_pending.size() == 2, "both table reads wait in memory");
+
+  // Wait until both are due so they answer in one cycle
+  waited = 0;
+  while (memory_pending.size() == 2 && (memory_pending[0].due > cycle || memory_pending[1].due > cycle)
+      && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  @(negedge clk);
+  hold_read.delete();
+  wait_idle("fault pair");
+
+  check(fault_read_count - faults_before == 2, $sformatf(
+        "two table read faults (%0d)", fault_read_count - faults_before));
+  check(terr_count - terr_before == 2, "two error completions");
+  seen = '{0, 0};
+  foreach (fault_hosts[index]) begin
+    for (int chan = 0; chan < 2; chan++) begin
+      if (fault_hosts[index] == host[chan]) seen[chan]++;
+    end
+  end
+  check(seen[0] > 0 && seen[1] > 0, "a fault names each owner");
+  for (int chan = 0; chan < 2; chan++) begin
+    read_errors_fired.delete(tline[chan]);
+  end
+endtask
+
+task automatic test_fault_pair();
+  int host;
+  int tline;
+  int faults_before;
+  fault_pair_round(0);
+
+  // Shift the fault turn with one single fault
+  host = 5 % HOSTS;
+  tline = fresh_line(host);
+  read_error_armed[tline] = 1;
+  faults_before = fault_read_count;
+  issue(host, 1'b0, page_of(tline, 1), 0);
+  wait_idle("single fault");
+  check(fault_read_count - faults_before == 1, "one table read fault");
+  read_errors_fired.delete(tline);
+
+  fault_pair_round(1);
+  $display("[%0d] fault pairs: %0d table read faults", cycle, fault_read_count);
+endtask
+
 // A failed write-back keeps the line in the cache for good
 task automatic test_write_back_error();
   int host;
