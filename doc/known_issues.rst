@@ -36,6 +36,15 @@ data corruption or hang.
    * - Coverage, formal proofs
      - Not built
      - These join CI once every unit runs at the top level.
+   * - Mutant M14 survives, so the channel's mutant rows are not in CI
+     - Unmet check
+     - M14 (``rtl/gx_chan_class.sv``, the count of cycles a class write
+       response waits behind read data) survives ``gx_chan_tb``. Killing it
+       needs a throughput check: class read data returning every cycle while a
+       class write response waits, with reads still issuing until the response
+       has waited 15 cycles. The unit test checks only upper limits on class
+       traffic. Until that test exists, ``.ci/run`` runs the mutants of every
+       unit except the channel.
    * - A set whose every way holds a locked line
      - Limitation
      - Further misses to that set wait forever. It takes as many failed table
