@@ -461,17 +461,17 @@ package gx_pkg;
 
   // Fault log
   typedef enum logic [3:0] {
-    GX_FAULT_FIREWALL      = 4'd0,
-    GX_FAULT_TAG_BUSY      = 4'd1,
-    GX_FAULT_NO_CREDIT     = 4'd2,
-    GX_FAULT_FLUSHING      = 4'd3,
-    GX_FAULT_HOST_MEM      = 4'd4,
-    GX_FAULT_TABLE_READ    = 4'd5,
-    GX_FAULT_TABLE_WRITE   = 4'd6,
-    GX_FAULT_COPY          = 4'd7,
-    GX_FAULT_LIST          = 4'd8,
-    GX_FAULT_CREDIT_STALL  = 4'd9,
-    GX_FAULT_TABLE_INIT    = 4'd10
+    GX_FAULT_FIREWALL     = 4'd0,
+    GX_FAULT_TAG_BUSY     = 4'd1,
+    GX_FAULT_NO_CREDIT    = 4'd2,
+    GX_FAULT_FLUSHING     = 4'd3,
+    GX_FAULT_HOST_MEM     = 4'd4,
+    GX_FAULT_TABLE_READ   = 4'd5,
+    GX_FAULT_TABLE_WRITE  = 4'd6,
+    GX_FAULT_COPY         = 4'd7,
+    GX_FAULT_LIST         = 4'd8,
+    GX_FAULT_CREDIT_STALL = 4'd9,
+    GX_FAULT_TABLE_INIT   = 4'd10
   } gx_fault_code_e;
 
   typedef struct packed {

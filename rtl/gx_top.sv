@@ -277,7 +277,7 @@ module gx_top
     end
 
     gx_remap_bank #(
-        .CFG(CFG),
+        .CFG (CFG),
         .BANK(b)
     ) u_bank (
         .clk(clk),
