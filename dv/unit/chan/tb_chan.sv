@@ -253,6 +253,11 @@ module tb;
   int class_write_times[$];
   int class_reads;
   int class_writes;
+  int class_read_responses;
+  int class_write_responses;
+  int class_b_times[$];
+  int write_wait_bound;
+  int worst_write_wait;
   int share;
   int hazard_raw;
   int hazard_war;
@@ -376,9 +381,14 @@ module tb;
     end
     class_read_times.delete();
     class_write_times.delete();
-    class_reads  = 0;
+    class_reads = 0;
     class_writes = 0;
-    hol_cycles   = 0;
+    class_read_responses = 0;
+    class_write_responses = 0;
+    class_b_times.delete();
+    write_wait_bound = 0;
+    worst_write_wait = 0;
+    hol_cycles = 0;
   endtask
 
   // Sub-queue appends, one per bank and cycle
@@ -797,6 +807,27 @@ module tb;
       end
       if (cres_valid) begin
         take_class_response();
+      end
+
+      // Pair class write responses with their B beats in order
+      if (axi_rsp.b_valid && axi_req.b_ready && 32'(axi_rsp.b.id) >= POOL) begin
+        class_b_times.push_back(cycle);
+      end
+      if (cres_valid && cres.status != GX_CRES_DROPPED) begin
+        if (cres.kind inside {GX_CLS_TABLE_READ, GX_CLS_LIST_READ, GX_CLS_COPY_READ}) begin
+          class_read_responses++;
+        end else begin
+          class_write_responses++;
+          if (class_b_times.size() != 0) begin
+            void'(class_b_times.pop_front());
+          end
+        end
+      end
+      if (class_b_times.size() != 0 && cycle - class_b_times[0] > worst_write_wait) begin
+        worst_write_wait = cycle - class_b_times[0];
+        if (write_wait_bound != 0 && worst_write_wait == write_wait_bound + 1) begin
+          fail($sformatf("a class write response waited more than %0d cycles", write_wait_bound));
+        end
       end
       for (int e = 0; e < GX_EPOCHS; e++) begin
         epoch_seen[e] += int'(epoch_done[e]);
@@ -1484,6 +1515,68 @@ module tb;
     end_phase(name);
   endtask
 
+  // Class read data beside write responses at the full share
+  task automatic phase_class_flow();
+    int read_start;
+    int write_start;
+    int start_cycle;
+    int read_count;
+    int write_count;
+    int flow_min;
+    begin_phase("class flow");
+    regs.class_share = 13'd4096;
+    share = 4096;
+    latency_min = 2;
+    latency_max = 6;
+    b_delay_max = 2;
+    ready_percent = 100;
+    class_percent = 100;
+
+    // Bound the wait of a write response behind read data
+    // Reads stop after the response has waited 15 cycles, and the reads
+    // already issued can still return one beat per table tracker (16),
+    // so 15 + 16 cycles plus a few pipeline stages is enough.
+    write_wait_bound = 40;
+
+    // Start table reads on every table port and copy writes
+    stop_traffic = 1'b0;
+    for (int p = 0; p < PORTS; p++) begin
+      automatic int port = p;
+      fork
+        class_stream(port, (port == MIGRATE_PORT) ? 100 : 0, 0);
+      join_none
+    end
+    repeat (500) @(posedge clk);
+
+    // Measure one window
+    read_start  = class_read_responses;
+    write_start = class_write_responses;
+    start_cycle = cycle;
+    repeat (WINDOW) @(posedge clk);
+    read_count  = class_read_responses - read_start;
+    write_count = class_write_responses - write_start;
+    $display("%0t class responses in %0d cycles: %0d reads, %0d writes, worst write wait %0d",
+             $time, cycle - start_cycle, read_count, write_count, worst_write_wait);
+
+    // Check the rates
+    // The class issues one transfer every two cycles per direction and the
+    // memory accepts every cycle, so each direction must deliver close to
+    // half the window. The 5% margin covers what is in flight at either edge.
+    flow_min = WINDOW / 2 * 95 / 100;
+    if (read_count < flow_min) begin
+      fail($sformatf("class read data reached only %0d of %0d", read_count, flow_min));
+    end
+    if (write_count < flow_min) begin
+      fail($sformatf("class write responses reached only %0d of %0d", write_count, flow_min));
+    end
+
+    stop_traffic = 1'b1;
+    wait fork;
+    drain("class flow");
+    write_wait_bound = 0;
+    end_phase("class flow");
+  endtask
+
   // Reservation kept while one host holds the whole shared pool
   task automatic phase_minima();
     begin_phase("minima");
@@ -1826,6 +1919,7 @@ module tb;
     if (only == "" || only == "errors") phase_errors();
     if (only == "" || only == "reset") phase_reset();
     if (only == "" || only == "slow") phase_slow_egress();
+    if (only == "" || only == "flow") phase_class_flow();
 
     $display("%0d passed, %0d failed", passed_phases, failed_phases);
     if (failed_phases != 0) begin
