@@ -36,15 +36,11 @@ data corruption or hang.
    * - Coverage, formal proofs
      - Not built
      - These join CI once every unit runs at the top level.
-   * - Mutant M14 survives, so the channel's mutant rows are not in CI
-     - Unmet check
-     - M14 (``rtl/gx_chan_class.sv``, the count of cycles a class write
-       response waits behind read data) survives ``gx_chan_tb``. Killing it
-       needs a throughput check: class read data returning every cycle while a
-       class write response waits, with reads still issuing until the response
-       has waited 15 cycles. The unit test checks only upper limits on class
-       traffic. Until that test exists, ``.ci/run`` runs the mutants of every
-       unit except the channel.
+   * - Kill of mutant M17
+     - Test weakness
+     - M17 (``rtl/gx_chan_pool.sv``) is killed only by the slow-egress phase of
+       ``gx_chan_tb``, and only with the random draws that phase sees at the
+       test's seed. Reordering the phases of that test can let it survive.
    * - A set whose every way holds a locked line
      - Limitation
      - Further misses to that set wait forever. It takes as many failed table
