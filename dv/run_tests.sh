@@ -40,7 +40,8 @@ while read -r name file_list top rest; do
     exit 2
   fi
   # A name marked with ! is a listed known issue: it runs, and its failure is
-  # reported but does not fail the run
+  # reported but does not fail the run, unless its file list is missing or it
+  # times out
   known_issue=0
   if [[ $name == !* ]]; then
     name=${name#!}
@@ -127,7 +128,7 @@ for ((i = 0; i < total; i++)); do
     else
       echo "PASS ($summary, ${elapsed} s)"
     fi
-  elif [[ ${known[i]} -eq 1 && -z $missing ]]; then
+  elif [[ ${known[i]} -eq 1 && -z $missing && $status -ne 124 && $status -ne 137 ]]; then
     known_names+=("$name")
     echo "KNOWN ISSUE, FAILS ($reason, ${elapsed} s)"
     grep -m 5 'FAIL' "$log" | sed 's/^/    /' || true
