@@ -36,7 +36,8 @@ module gx_remap_tb #(
       cmd_depth: 8,
       fault_depth: 32,
       sketch_rows: 4,
-      sketch_cols: 1024
+      sketch_cols: 1024,
+      cold_candidates: 16
   };
   localparam gx_cfg_t CFG = LARGE ? GX_CFG_LARGE : STRESS_CFG;
   localparam int BANK = LARGE ? 1 : 2;
@@ -949,6 +950,14 @@ module gx_remap_tb #(
              dut.u_queue.mop_pending, memory_pending.size(), dut.u_walker.u_buffer.valid);
   endtask
 
+  // Stop at the first hang
+  // Every later phase would wait out its own limit behind the stuck request, so
+  // the test ends here instead of running on for minutes.
+  task automatic stop_on_hang();
+    $display("%0d passed, %0d failed", passed, failed);
+    $fatal(1, "remap bank testbench hung");
+  endtask
+
   // Wait until nothing is outstanding anywhere
   task automatic wait_idle(input string label, input int limit = 20000);
     int waited;
@@ -972,7 +981,7 @@ module gx_remap_tb #(
               memory_pending.size()
               ));
         dump_state();
-        return;
+        stop_on_hang();
       end
     end
   endtask
@@ -989,7 +998,8 @@ module gx_remap_tb #(
       quiet = (outstanding_count() == 0 && !slots_busy()) ? quiet + 1 : 0;
       if (waited > limit) begin
         check(0, $sformatf("%s: requests still outstanding after %0d cycles", label, limit));
-        return;
+        dump_state();
+        stop_on_hang();
       end
     end
   endtask
