@@ -7,7 +7,8 @@
 # TEST_NAME, TEST_FILES, TEST_TOP, TEST_SEED, TEST_ARGS, TEST_DIR and
 # TEST_RANDOM_INIT (the module named by a +random_init=MODULE argument). Set TESTS
 # to a list of names to run only those, SEED to override every seed, and
-# TEST_TIMEOUT to change the limit of one test in seconds.
+# TEST_TIMEOUT to change the limit of one test in seconds. TEST_JOBS tests run at
+# once (the number of cores unless set).
 set -euo pipefail
 
 if [[ $# -ne 2 ]]; then
@@ -65,12 +66,11 @@ if [[ $total -eq 0 ]]; then
 fi
 
 mkdir -p "$output_dir"
-passed=0
-failed=0
-failed_names=()
-known_names=()
+jobs=${TEST_JOBS:-$(nproc)}
 
-for ((i = 0; i < total; i++)); do
+# Run one test and write its verdict line to its folder
+run_one() {
+  local i=$1 name test_dir log seed start status missing random_init tenths elapsed summary reason
   name=${names[i]}
   test_dir=$output_dir/$name
   log=$test_dir/run.log
@@ -84,7 +84,6 @@ for ((i = 0; i < total; i++)); do
     seed=$(($(printf '%s' "$name" | cksum | cut -d' ' -f1) % 2147483647 + 1))
   fi
 
-  printf '[%d/%d] %s (seed %s) ... ' $((i + 1)) "$total" "$name" "$seed"
   start=${EPOCHREALTIME//[!0-9]/}
   status=0
   missing=""
@@ -121,25 +120,57 @@ for ((i = 0; i < total; i++)); do
     reason="summary: $summary"
   fi
 
+  # A listed known issue may fail, but not time out or lose its file list
   if [[ -z $reason ]]; then
-    passed=$((passed + 1))
     if [[ ${known[i]} -eq 1 ]]; then
-      echo "PASS ($summary, ${elapsed} s), listed as a known issue: take it off the list"
+      printf 'pass\tPASS (%s, %s s), listed as a known issue: take it off the list\n' "$summary" \
+        "$elapsed" >"$test_dir/verdict"
     else
-      echo "PASS ($summary, ${elapsed} s)"
+      printf 'pass\tPASS (%s, %s s)\n' "$summary" "$elapsed" >"$test_dir/verdict"
     fi
   elif [[ ${known[i]} -eq 1 && -z $missing && $status -ne 124 && $status -ne 137 ]]; then
-    known_names+=("$name")
-    echo "KNOWN ISSUE, FAILS ($reason, ${elapsed} s)"
-    grep -m 5 'FAIL' "$log" | sed 's/^/    /' || true
+    printf 'known\tKNOWN ISSUE, FAILS (%s, %s s)\n' "$reason" "$elapsed" >"$test_dir/verdict"
   else
-    failed=$((failed + 1))
-    failed_names+=("$name")
-    echo "FAIL ($reason, ${elapsed} s)"
-    echo "---- last lines of $log"
-    tail -n 20 "$log" | sed 's/^/    /'
-    echo "----"
+    printf 'fail\tFAIL (%s, %s s)\n' "$reason" "$elapsed" >"$test_dir/verdict"
   fi
+  printf '[%d/%d] %s (seed %s) ... %s\n' $((i + 1)) "$total" "$name" "$seed" \
+    "$(cut -f2 "$test_dir/verdict")"
+}
+
+# Run the tests, at most $jobs at a time
+running=0
+for ((i = 0; i < total; i++)); do
+  if ((running >= jobs)); then
+    wait -n || true
+    running=$((running - 1))
+  fi
+  run_one "$i" &
+  running=$((running + 1))
+done
+wait
+
+# Count the verdicts in list order
+passed=0
+failed=0
+failed_names=()
+known_names=()
+for ((i = 0; i < total; i++)); do
+  name=${names[i]}
+  verdict=$(cut -f1 "$output_dir/$name/verdict" 2>/dev/null || echo fail)
+  case $verdict in
+    pass) passed=$((passed + 1)) ;;
+    known)
+      known_names+=("$name")
+      grep -m 5 'FAIL' "$output_dir/$name/run.log" | sed "s/^/    $name: /" || true
+      ;;
+    *)
+      failed=$((failed + 1))
+      failed_names+=("$name")
+      echo "---- last lines of $output_dir/$name/run.log"
+      tail -n 20 "$output_dir/$name/run.log" | sed 's/^/    /'
+      echo "----"
+      ;;
+  esac
 done
 
 if [[ ${#known_names[@]} -ne 0 ]]; then

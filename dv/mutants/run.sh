@@ -146,18 +146,26 @@ survivors=()
 no_kills=()
 gone_rows=()
 
-for ((i = 0; i < total; i++)); do
+# Apply one mutant to a fresh copy, run its test and write the outcome
+run_mutant() {
+  local i=$1 id unit file number class operator name old new dir result limit
   IFS=$'\t' read -r id unit file number class operator name old new <<<"${rows[i]}"
   dir=$output_dir/$id
-  printf '[%d/%d] %s %s %s:%s %s (%s) ... ' $((i + 1)) "$total" "$id" "$unit" "$file" "$number" \
-    "$operator" "$name"
-
-  # Apply the mutant to a fresh copy
   copy_sources "$dir"
   result=""
+  moved=""
+
+  # Follow a line that edits above it have moved, if its text is unique
+  if [[ -f $dir/$file && "$(sed -n "${number}p" "$dir/$file")" != "$old" ]]; then
+    mapfile -t matches < <(OLD_TEXT=$old awk '$0 == ENVIRON["OLD_TEXT"] {print NR}' "$dir/$file")
+    if ((${#matches[@]} == 1)); then
+      moved=", moved to line ${matches[0]}"
+      number=${matches[0]}
+    fi
+  fi
   if [[ ! -f $dir/$file ]] || [[ "$(sed -n "${number}p" "$dir/$file")" != "$old" ]]; then
     result="line gone"
-    detail="line $number of $file no longer reads as the old text"
+    detail="line $number of $file no longer reads as the old text, or reads so more than once"
   elif [[ ${baseline[$name]} != passed ]]; then
     result="no kill"
     detail="the test fails without the mutant: ${baseline_detail[$name]}"
@@ -165,13 +173,43 @@ for ((i = 0; i < total; i++)); do
     MUTANT_NEW=$new awk -v number="$number" 'NR == number {print ENVIRON["MUTANT_NEW"]; next} {print}' \
       "$dir/$file" >"$dir/mutated.sv"
     mv "$dir/mutated.sv" "$dir/$file"
-    limit=${MUTANT_TIMEOUT:-$((60 + 5 * (${seconds[$name]} + 1)))}
+    limit=${MUTANT_TIMEOUT:-$((120 + 5 * (${seconds[$name]} + 1)))}
     run_test "$dir" "$name" "$limit"
+    detail=$detail$moved
     case $outcome in
       failed) result=killed ;;
       passed) result=survived ;;
       *) result="no kill" ;;
     esac
+  fi
+  printf '%s\t%s\n' "$result" "$detail" >"$dir/outcome"
+  printf '%s ... %s (%s)\n' "$id" "$result" "$detail"
+}
+
+# Run the mutants, at most $jobs at a time
+jobs=${MUTANT_JOBS:-$(nproc)}
+running=0
+for ((i = 0; i < total; i++)); do
+  if ((running >= jobs)); then
+    wait -n || true
+    running=$((running - 1))
+  fi
+  run_mutant "$i" 2>"$output_dir/progress.$i" &
+  running=$((running + 1))
+done
+wait
+echo
+
+for ((i = 0; i < total; i++)); do
+  IFS=$'\t' read -r id unit file number class operator name old new <<<"${rows[i]}"
+  dir=$output_dir/$id
+  printf '[%d/%d] %s %s %s:%s %s (%s) ... ' $((i + 1)) "$total" "$id" "$unit" "$file" "$number" \
+    "$operator" "$name"
+  if [[ -f $dir/outcome ]]; then
+    IFS=$'\t' read -r result detail <"$dir/outcome"
+  else
+    result="no kill"
+    detail="the runner wrote no outcome, see $output_dir/progress.$i"
   fi
 
   # Report and count
