@@ -456,11 +456,124 @@ to issue, plus two migration-class transfers paced by the share limiter (at most
 
 A migration whose destination tier has no free frame waits for one and is not
 refused. A ``QUOTA`` command that sets a cap below the host's near occupancy is
-accepted, and the host is to be demoted down to its cap (see *Known issues*).
+accepted, and the policy engine then demotes the host down to its cap (see
+*Automatic tiering*).
 
 An AXI error on a copy aborts the migration: the page stays on S, held writes
 complete on S only, and D is freed under the reuse rule above. The ``COPY``
 fault is logged.
+
+Automatic tiering
+-----------------
+
+The block promotes hot far pages and demotes cold near pages by itself. Three
+units take part. The hot-page tracker counts sampled far accesses of each page
+in the current epoch. The cold scanner sweeps the remap table, clears access
+bits and ranks each host's near pages that stayed cold. The policy engine turns
+both into migration requests within each host's cap, reservation and budget.
+Every automatic migration is an ordinary migration with the outcome described
+above, so the host never sees a difference in data.
+
+Hot-page tracker
+~~~~~~~~~~~~~~~~
+
+Every host read or write that the translation stage sends to a far frame is a
+far access of its pool page. The tracker samples one far access in
+2^``SAMPLE_LOG2``, chosen by an LFSR. With ``SAMPLE_LOG2`` 0 every far access
+is sampled. Each far channel has its own count-min sketch of 4 rows of 1,024
+counters (16 bits, saturating) for the accesses to frames on that channel. A
+sample increments the counter of its page in each row, and the page's estimate
+is the smallest of the four counters after the increment. Row r uses column
+``rotl10(p[9:0] ^ p[19:10] ^ p[28:20], 3 * r)`` of page p, where ``rotl10``
+rotates a 10-bit value left. Pages 0 to 1,023 therefore never share a counter.
+
+A sketch takes one sample per cycle. A sample that finds its sketch busy is
+dropped and counted in ``SAMPLE_DROPS``. Software that needs exact counts in a
+test keeps the far traffic of each far channel below one access per cycle.
+
+Each host has a table of 64 hot candidates, each holding a page and its latest
+estimate. A sample of page p of host h with estimate e updates the table as
+follows.
+
+1. If p is in the table, its estimate becomes e.
+2. Otherwise, if an entry is free, p is entered with e.
+3. Otherwise, if e is larger than the smallest estimate in the table, p
+   replaces the entry with the smallest estimate (the lowest-numbered one of
+   equal estimates).
+4. Otherwise the sample changes no entry.
+
+Each host also has a 16-bin histogram. Bin b counts the samples of the epoch
+whose estimate became exactly 2^b. Because an estimate grows by one per sample,
+bin b is close to the number of pages whose estimate reached 2^b, and the bins
+never grow with b except through sketch collisions. Bins saturate at 65,535.
+
+At an epoch advance the sketches, the candidate tables and the current
+histograms start again from zero, and the histograms of the finished epoch are
+kept for the policy engine and for ``HIST``. The sketch is cleared in the
+background, and a counter of the finished epoch reads as zero until it is.
+
+Cold scanner
+~~~~~~~~~~~~
+
+While ``SCAN_INTERVAL`` is not 0 and table-init has completed, the scanner
+visits the table lines of the pool in order, from line 0 to line
+``ceil(POOL_PAGES / 16) - 1``, and starts over. A line that lies in no host's
+pool range is skipped without a visit. One visit is in flight at a time, and a
+visit starts at least ``SCAN_INTERVAL`` cycles after the previous one started.
+Each full pass is a sweep.
+
+A visit passes the line's remap bank like a migration operation. If the line is
+not cached it is fetched and cached as a miss of its owner would be. At the
+translation stage the visit reads the 16 entries and then clears every access
+bit of the line. An entry is cold when its tier is near, its migrating bit is
+clear and its access bit was clear. A line whose table read fails yields no
+cold entries.
+
+Each host has a list of 16 demotion candidates, each holding a page and the
+number of sweeps in which it was found cold, up to 15. A visit of a line of
+host h updates h's list as follows.
+
+1. A listed page of the line that is not cold leaves the list.
+2. A listed page that is cold has its count raised by one.
+3. A cold page that is not listed enters with a count of 1 if the list has a
+   free entry, and is passed over otherwise.
+
+The policy engine takes a host's candidate with the highest count (the
+lowest-numbered one of equal counts), which leaves the list.
+
+Policy engine
+~~~~~~~~~~~~~
+
+The policy engine keeps, for each host, its near occupancy O, reservation R,
+cap C and a budget of automatic migrations per epoch that refills to
+``CMD_BUDGET`` of its last ``QUOTA`` command at every epoch advance. Its
+headroom is the smaller of C minus O minus its promotions in flight and the free
+near frames that are not kept back for other hosts' unused reservations.
+
+At every epoch advance the engine sets each host's threshold T to the smallest
+bin b whose count in the finished epoch's histogram is at most the host's
+headroom. If no bin qualifies, T is 16 and the host is not promoted in that
+epoch. T is readable in ``HOST_THRESHOLD``.
+
+During the epoch the engine visits the hot candidates of every host in turn, one
+per cycle. With ``POLICY_CTRL.PROMOTE`` set, a candidate of page p with estimate
+e qualifies when ``e * 2^EPOCH_PERIOD_LOG2 >= 2^T * max(t, 2^(EPOCH_PERIOD_LOG2 - 4))``,
+where t counts the cycles since the epoch began. A qualifying candidate is
+promoted when the host has budget and headroom, p is not pinned, and no
+migration of p is requested or running. A host at its cap with
+``POLICY_CTRL.SWAP`` set first demotes its coldest candidate, if its occupancy
+stays at or above its reservation and it has budget for both moves. Each
+promotion and each swap demotion uses one unit of budget. When a promotion
+ends, its page leaves the hot candidate table whatever the outcome.
+
+A host whose occupancy, less its demotions in flight, is above its cap is
+demoted one cold candidate at a time until it is at its cap. These demotions
+need neither budget nor ``POLICY_CTRL`` and wait while the host has no cold
+candidate, so the cold scanner must run for a cap cut to take effect.
+
+The engine never demotes a host below its reservation and never demotes one
+host's page to make room for another. Software commands go first, then cap
+demotions, then swaps and promotions.
 
 Epochs and reclamation
 ----------------------

@@ -175,6 +175,11 @@ Register map
      - RW
      - 0x0000_0000
      - Hot-page sampling rate
+   * - 0x0078
+     - ``POLICY_CTRL``
+     - RW
+     - 0x0000_0000
+     - Automatic promotion and swaps
    * - 0x0080
      - ``CMD_PAGE``
      - RW
@@ -235,6 +240,11 @@ Register map
      - RC
      - 0x0000_0000
      - Faults lost since the last read
+   * - 0x00B0
+     - ``SAMPLE_DROPS``
+     - RC
+     - 0x0000_0000
+     - Hot-page samples dropped since the last read, saturating
 
 .. list-table:: Per-host status registers, host h at 0x0200 + 0x10 * h
    :header-rows: 1
@@ -265,6 +275,36 @@ Register map
      - RO
      - 0x0000_0000
      - Policy migrations left in this epoch
+
+.. list-table:: Per-host policy registers, host h at 0x0300 + 0x10 * h
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - +0x0
+     - ``HOST_THRESHOLD``
+     - RO
+     - 0x0000_0010
+     - Promotion threshold bin of this epoch, 16 when the host is not promoted
+
+.. list-table:: Histogram of the finished epoch, host h bin b at 0x0400 + 0x40 * h + 0x4 * b
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - +0x0
+     - ``HIST``
+     - RO
+     - 0x0000_0000
+     - Samples of the finished epoch whose estimate became 2^b (bits 15:0)
 
 .. list-table:: Per-host configuration registers, host h at 0x1000 + 0x100 * h
    :header-rows: 1
@@ -533,10 +573,17 @@ Base registers hold a channel page number, which is channel address bits 43:12.
        ``CREDIT_STALL`` fault. 0 disables the check.
    * - ``SCAN_INTERVAL.CYCLES``
      - 15:0
-     - Cycles between two table lines visited by the cold scanner
+     - Fewest cycles between the starts of two visits of the cold scanner. 0
+       stops the scanner.
    * - ``SAMPLE_LOG2.LOG2``
      - 3:0
      - The hot-page tracker samples one far-tier request in 2^``LOG2``
+   * - ``POLICY_CTRL.PROMOTE``
+     - 0
+     - Promote hot candidates that reach the threshold
+   * - ``POLICY_CTRL.SWAP``
+     - 1
+     - Let a host at its cap demote its coldest page to promote a hotter one
 
 The per-host registers below apply to host h. A host's pool range is
 ``[HOST_POOL_BASE, HOST_POOL_BASE + HOST_POOL_PAGES)``, and it owns every pool

@@ -233,7 +233,7 @@ module gx_epoch
   logic unused_regs;
   assign unused_regs = ^{regs.host, regs.enable, regs.table_base, regs.near_base, regs.far_base,
                          regs.class_share, regs.credit_timeout, regs.scan_interval,
-                         regs.sample_log2};
+                         regs.sample_log2, regs.promote_enable, regs.swap_enable};
 
   // Register the init values
   // Frame counts are registered a cycle ahead of init_start. Register writes

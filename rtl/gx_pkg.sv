@@ -48,6 +48,12 @@ package gx_pkg;
   localparam int unsigned GX_SOURCE_W = 12;
   localparam int unsigned GX_WEIGHT_W = 8;
 
+  // Hot and cold page tracking
+  localparam int unsigned GX_HIST_BINS = 16;
+  localparam int unsigned GX_HIST_W = 16;
+  localparam int unsigned GX_SKETCH_W = 16;
+  localparam int unsigned GX_COLD_W = 4;
+
   // Build configuration
   typedef struct packed {
     int unsigned hosts;
@@ -78,6 +84,7 @@ package gx_pkg;
     int unsigned fault_depth;
     int unsigned sketch_rows;
     int unsigned sketch_cols;
+    int unsigned cold_candidates;
   } gx_cfg_t;
 
   localparam gx_cfg_t GX_CFG_LARGE = '{
@@ -108,7 +115,8 @@ package gx_pkg;
       cmd_depth: 8,
       fault_depth: 32,
       sketch_rows: 4,
-      sketch_cols: 1024
+      sketch_cols: 1024,
+      cold_candidates: 16
   };
 
   localparam gx_cfg_t GX_CFG_SMALL = '{
@@ -139,7 +147,8 @@ package gx_pkg;
       cmd_depth: 8,
       fault_depth: 32,
       sketch_rows: 4,
-      sketch_cols: 1024
+      sketch_cols: 1024,
+      cold_candidates: 16
   };
 
   // The pool size and frame counts of the proof build (8 pages, 4 near
@@ -172,7 +181,8 @@ package gx_pkg;
       cmd_depth: 2,
       fault_depth: 2,
       sketch_rows: 1,
-      sketch_cols: 4
+      sketch_cols: 4,
+      cold_candidates: 2
   };
 
   function automatic int unsigned gx_log2(int unsigned value);
@@ -453,6 +463,39 @@ package gx_pkg;
     gx_tier_e dst_tier;
   } gx_mdone_t;
 
+  // Translation of a host request to a far frame, seen by the hot-page tracker
+  typedef struct packed {
+    logic [GX_HOST_W-1:0] host;
+    logic [GX_POOL_PAGE_W-1:0] page;
+    logic [GX_CHAN_W-1:0] far_chan;
+  } gx_touch_t;
+
+  // Candidate of the hot-page tracker
+  typedef struct packed {
+    logic valid;
+    logic [GX_POOL_PAGE_W-1:0] page;
+    logic [GX_SKETCH_W-1:0] count;
+  } gx_hot_entry_t;
+
+  // Cold scanner visit of one table line, and its result
+  typedef struct packed {
+    logic [GX_HOST_W-1:0] host;
+    logic [GX_TLINE_W-1:0] tline;
+  } gx_scan_t;
+
+  typedef struct packed {
+    logic [GX_HOST_W-1:0] host;
+    logic [GX_TLINE_W-1:0] tline;
+    logic error;
+    logic [GX_ENTRIES_PER_TLINE-1:0] cold;
+  } gx_scan_result_t;
+
+  // Demotion candidate handed from the cold scanner to the policy engine
+  typedef struct packed {
+    logic [GX_POOL_PAGE_W-1:0] page;
+    logic [GX_COLD_W-1:0] cold_sweeps;
+  } gx_cold_entry_t;
+
   // Frame pushed to the deferred-free queue or straight to a free stack
   typedef struct packed {
     gx_tier_e tier;
@@ -553,6 +596,8 @@ package gx_pkg;
     logic [31:0] credit_timeout;
     logic [15:0] scan_interval;
     logic [3:0] sample_log2;
+    logic promote_enable;
+    logic swap_enable;
   } gx_regs_t;
 
 endpackage
