@@ -54,8 +54,15 @@ prepare() {
   mkdir -p "$dir/original" "$dir/mutant"
   cp -r rtl "$dir/original/"
   cp -r rtl "$dir/mutant/"
+  # Follow a line that edits above it have moved, if its text is unique
   if [[ "$(sed -n "${number}p" "$dir/mutant/$file")" != "$old" ]]; then
-    problem="line $number of $file no longer reads as the old text"
+    mapfile -t matches < <(OLD_TEXT=$old awk '$0 == ENVIRON["OLD_TEXT"] {print NR}' "$dir/mutant/$file")
+    if ((${#matches[@]} == 1)); then
+      number=${matches[0]}
+    fi
+  fi
+  if [[ "$(sed -n "${number}p" "$dir/mutant/$file")" != "$old" ]]; then
+    problem="line $number of $file no longer reads as the old text, or reads so more than once"
     return
   fi
   MUTANT_NEW=$new awk -v number="$number" 'NR == number {print ENVIRON["MUTANT_NEW"]; next} {print}' \
