@@ -25,6 +25,11 @@ module gx_bank_queue
     input gx_mop_t mop,
     output logic [CFG.hosts-1:0] mop_ready,
 
+    // Cold scanner visits
+    input logic scan_valid,
+    output logic scan_ready,
+    input gx_scan_t scan,
+
     // Credits coming back
     input logic [NC-1:0][CFG.hosts-1:0] xq_release,
     input logic [CFG.hosts-1:0][1:0] xq_return,
@@ -81,6 +86,14 @@ module gx_bank_queue
   gx_mop_t mop_head;
   logic [PENDING_W-1:0] mop_pending;
   logic [GAP_W-1:0] mop_gap;
+  logic mop_is_token;
+  logic mop_claim;
+
+  logic visit_valid;
+  logic visit_pop;
+  gx_scan_t visit_head;
+  logic [1:0] visit_miss_need;
+  logic visit_eligible;
 
   logic [HOSTS-1:0] new_ready;
   logic [HOSTS-1:0] host_request;
@@ -89,10 +102,12 @@ module gx_bank_queue
   logic host_grant_valid;
   logic [HOSTS-1:0][GX_WEIGHT_W-1:0] weight;
   logic grant_relock;
+  logic grant_visit;
   logic grant_mop;
   logic grant_host;
   gx_rop_t new_op;
   gx_rop_t mop_op;
+  gx_rop_t visit_op;
 
   // Per-host request queues
   for (genvar host = 0; host < HOSTS; host++) begin : g_host
@@ -174,23 +189,55 @@ module gx_bank_queue
       // verilator lint_on PINCONNECTEMPTY
   );
 
+  // A waiting visit keeps one place of the pending count for itself, so a
+  // steady stream of migration operations cannot hold it off.
   always_comb begin
     for (int host = 0; host < HOSTS; host++) begin
       mop_ready[host] = mop_fifo_ready && xq_avail[host] != '0 && miss_avail[host] != '0
-          && 32'(mop_pending) < MOP_LIMIT;
+          && 32'(mop_pending) + 32'(visit_valid) < MOP_LIMIT;
     end
   end
 
   assign mop_accept = mop_valid && mop_ready[host_index(mop.host)];
+  assign mop_is_token = (mop.kind == GX_MOP_TOKEN);
+  assign mop_claim = mop_accept && !mop_is_token;
 
+  // Count the operations that may wait on a table fetch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mop_pending <= '0;
     end else begin
       mop_pending <= mop_pending
-          + ((mop_accept && mop.kind != GX_MOP_TOKEN) ? PENDING_W'(1) : '0)
+          + (mop_claim ? PENDING_W'(1) : '0)
+          + (grant_visit ? PENDING_W'(1) : '0)
           - (mop_done ? PENDING_W'(1) : '0);
     end
+  end
+
+  // Scanner visits
+  // A visit takes its owner's miss-buffer credit when it is granted, and one
+  // more is needed when a migration operation of that host takes one at once.
+  gx_fifo #(
+      .T(gx_scan_t),
+      .DEPTH(1)
+  ) u_visit_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(scan_valid),
+      .push_ready(scan_ready),
+      .push_data(scan),
+      .pop_valid(visit_valid),
+      .pop_ready(visit_pop),
+      .pop_data(visit_head),
+      // verilator lint_off PINCONNECTEMPTY
+      .count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  always_comb begin
+    visit_miss_need = (mop_claim && mop.host == visit_head.host) ? 2'd2 : 2'd1;
+    visit_eligible = visit_valid && 32'(mop_pending) < MOP_LIMIT &&
+        32'(miss_avail[host_index(visit_head.host)]) >= 32'(visit_miss_need);
   end
 
   // New host requests with their credits
@@ -233,15 +280,17 @@ module gx_bank_queue
       .grant_valid(host_grant_valid)
   );
 
-  // Relocks first, then a migration operation when its share allows
+  // Relocks first, then a visit or a migration operation within their share
   assign grant_relock = relock_valid;
-  assign grant_mop = !grant_relock && mop_head_valid && (mop_gap == '0 || !host_grant_valid);
-  assign grant_host = !grant_relock && !grant_mop && host_grant_valid;
+  assign grant_visit = !grant_relock && visit_eligible && (mop_gap == '0 || !host_grant_valid);
+  assign grant_mop = !grant_relock && !grant_visit && mop_head_valid
+      && (mop_gap == '0 || !host_grant_valid);
+  assign grant_host = !grant_relock && !grant_visit && !grant_mop && host_grant_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mop_gap <= '0;
-    end else if (grant_mop) begin
+    end else if (grant_mop || grant_visit) begin
       mop_gap <= GAP_W'(MOP_GAP);
     end else if (mop_gap != '0) begin
       mop_gap <= mop_gap - GAP_W'(1);
@@ -276,12 +325,21 @@ module gx_bank_queue
     mop_op.line = mop_head.line;
     mop_op.slot = mop_head.slot;
     mop_op.dst_tier = mop_head.dst_tier;
+
+    visit_op = '0;
+    visit_op.kind = GX_ROP_VISIT;
+    visit_op.source = GX_RSRC_NEW;
+    visit_op.host = visit_head.host;
+    visit_op.entry = free_entry[host_index(visit_head.host)];
+    visit_op.page = {visit_head.tline, GX_SLOT_IN_TLINE_W'(0)};
   end
 
   always_comb begin
-    grant_valid = grant_relock || grant_mop || grant_host;
+    grant_valid = grant_relock || grant_visit || grant_mop || grant_host;
     if (grant_relock) begin
       grant_op = relock_op;
+    end else if (grant_visit) begin
+      grant_op = visit_op;
     end else if (grant_mop) begin
       grant_op = mop_op;
     end else if (internal_valid[granted_host]) begin
@@ -292,7 +350,8 @@ module gx_bank_queue
   end
 
   // Pop the queues and take the credits
-  assign mop_pop = grant_mop;
+  assign mop_pop   = grant_mop;
+  assign visit_pop = grant_visit;
 
   always_comb begin
     for (int host = 0; host < HOSTS; host++) begin
@@ -303,8 +362,11 @@ module gx_bank_queue
         xq_take[host]   = (fifo_head[host].op == GX_OP_WRITE) ? 2'd2 : 2'd1;
         miss_take[host] = 2'd1;
       end
+      if (grant_visit && visit_head.host == GX_HOST_W'(host)) begin
+        miss_take[host] = 2'd1;
+      end
       if (mop_accept && mop.host == GX_HOST_W'(host)) begin
-        if (mop.kind == GX_MOP_TOKEN) begin
+        if (mop_is_token) begin
           xq_take[host] = xq_take[host] + 2'd1;
         end else begin
           miss_take[host] = miss_take[host] + 2'd1;
@@ -316,8 +378,28 @@ module gx_bank_queue
 `ifndef SYNTHESIS
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {grant_relock, grant_mop, grant_host}
+      {grant_relock, grant_visit, grant_mop, grant_host}
   ));
+
+  a_scan_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(scan_valid));
+
+  a_scan_fields_known :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_valid |-> !$isunknown(scan));
+
+  logic scan_stalled;
+  assign scan_stalled = scan_valid && !scan_ready;
+
+  a_scan_valid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_stalled |=> scan_valid);
+
+  a_scan_data_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_stalled |=> $stable(scan));
+
+  a_visit_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_visit |-> miss_avail[host_index(
+      visit_head.host
+  )] != '0);
 
   a_pending_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(mop_pending) <= MOP_LIMIT);

@@ -27,6 +27,17 @@ module gx_remap_bank
     output logic mev_valid,
     output gx_mev_t mev,
 
+    // Cold scanner visits
+    input logic scan_valid,
+    output logic scan_ready,
+    input gx_scan_t scan,
+    output logic scan_done_valid,
+    output gx_scan_result_t scan_done,
+
+    // Far accesses for the hot-page tracker
+    output logic touch_valid,
+    output gx_touch_t touch,
+
     // Translated sub-queues in the channels
     output logic [NC-1:0] xq_valid,
     output gx_xreq_t [NC-1:0] xq,
@@ -174,6 +185,9 @@ module gx_remap_bank
       .mop_valid(mop_valid),
       .mop(mop),
       .mop_ready(mop_ready),
+      .scan_valid(scan_valid),
+      .scan_ready(scan_ready),
+      .scan(scan),
       .xq_release(xq_release),
       .xq_return(xq_return),
       .miss_return(miss_return),
@@ -313,6 +327,10 @@ module gx_remap_bank
       .slot_view(slot_view),
       .mev_valid(mev_valid),
       .mev(mev),
+      .scan_done_valid(scan_done_valid),
+      .scan_done(scan_done),
+      .touch_valid(touch_valid),
+      .touch(touch),
       .terr_valid(terr_valid),
       .terr_ready(terr_ready),
       .terr(terr)
@@ -416,13 +434,35 @@ module gx_remap_bank
   );
 
 `ifndef SYNTHESIS
+  // Visits accepted and not yet reported
+  int unsigned visits_open;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visits_open <= 0;
+    end else begin
+      visits_open <= visits_open + 32'(scan_valid && scan_ready) - 32'(scan_done_valid);
+    end
+  end
+
+  a_one_visit :
+  assert property (@(posedge clk) disable iff (!rst_n) visits_open <= 1);
+
+  a_visit_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_done_valid |-> visits_open != 0);
+
   a_grant_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(grant_valid));
 
   a_mev_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {mev_valid, xq_valid, epoch_add}
+      {mev_valid, xq_valid, epoch_add, scan_done_valid, touch_valid}
   ));
+
+  a_scan_done_fields_known :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_done_valid |-> !$isunknown(scan_done));
+
+  a_touch_fields_known :
+  assert property (@(posedge clk) disable iff (!rst_n) touch_valid |-> !$isunknown(touch));
 
   a_xq_fields_known :
   assert property (@(posedge clk) disable iff (!rst_n) xq_valid != '0 |-> !$isunknown(xq));

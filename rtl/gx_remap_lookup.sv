@@ -182,6 +182,22 @@ module gx_remap_lookup
     return result;
   endfunction
 
+  // Apply one change that is not an install to a line
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic gx_tline_t patch_line(gx_tline_t line, gx_rchg_t update);
+    // verilator lint_on UNUSEDSIGNAL
+    gx_tline_t result;
+    result = line;
+    result[update.slot] =
+        patch_entry(line[update.slot], update.entry_write, update.access_write, update.entry);
+    if (update.access_clear) begin
+      for (int slot = 0; slot < GX_ENTRIES_PER_TLINE; slot++) begin
+        result[slot].accessed = 1'b0;
+      end
+    end
+    return result;
+  endfunction
+
   // Apply the current change to an operation that already chose its way
   // An install of the operation's own line turns it into a hit, and an
   // install over its hit way turns it into a miss. Fills and relocks of one
@@ -214,8 +230,7 @@ module gx_remap_lookup
           state_out.hit = 1'b0;
         end
       end else if (chosen && state.way == update.way) begin
-        line_out[update.slot] =
-            patch_entry(line[update.slot], update.entry_write, update.access_write, update.entry);
+        line_out = patch_line(line, update);
         if (update.dirty) begin
           state_out.dirty = 1'b1;
         end
@@ -332,12 +347,7 @@ module gx_remap_lookup
       if (change_q.install) begin
         read_sel_line = change_q.data;
       end else begin
-        read_sel_line[change_q.slot] = patch_entry(
-          read_line[read_sel_way][change_q.slot],
-          change_q.entry_write,
-          change_q.access_write,
-          change_q.entry
-        );
+        read_sel_line = patch_line(read_line[read_sel_way], change_q);
       end
     end
     patch_state(read_tline, read_op.kind, change, read_state, read_sel_line, read_state_next,

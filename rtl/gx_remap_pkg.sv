@@ -12,7 +12,7 @@ package gx_remap_pkg;
   localparam int unsigned GX_WB_W = 3;
   localparam int unsigned GX_NEAR_W = 1;
 
-  // Migration operations that may wait on a table fetch at one time
+  // Migration operations and visits that may wait on a table fetch at one time
   // The same number of MSHRs is kept back from host misses, so such an
   // operation always finds one.
   function automatic int unsigned mop_limit(int unsigned mshrs);
@@ -20,15 +20,16 @@ package gx_remap_pkg;
   endfunction
 
   // Operations that pass the bank pipeline
-  typedef enum logic [2:0] {
-    GX_ROP_READ    = 3'd0,
-    GX_ROP_WRITE   = 3'd1,
-    GX_ROP_INSTALL = 3'd2,
-    GX_ROP_TOKEN   = 3'd3,
-    GX_ROP_COMMIT  = 3'd4,
-    GX_ROP_ABORT   = 3'd5,
-    GX_ROP_FILL    = 3'd6,
-    GX_ROP_RELOCK  = 3'd7
+  typedef enum logic [3:0] {
+    GX_ROP_READ    = 4'd0,
+    GX_ROP_WRITE   = 4'd1,
+    GX_ROP_INSTALL = 4'd2,
+    GX_ROP_TOKEN   = 4'd3,
+    GX_ROP_COMMIT  = 4'd4,
+    GX_ROP_ABORT   = 4'd5,
+    GX_ROP_FILL    = 4'd6,
+    GX_ROP_RELOCK  = 4'd7,
+    GX_ROP_VISIT   = 4'd8
   } gx_rop_kind_e;
 
   typedef enum logic [1:0] {
@@ -37,7 +38,7 @@ package gx_remap_pkg;
     GX_RSRC_PARK   = 2'd2
   } gx_rop_source_e;
 
-  // The table line of a fill or relock travels in page[28:4].
+  // The table line of a fill, relock or visit travels in page[28:4].
   typedef struct packed {
     gx_rop_kind_e kind;
     gx_rop_source_e source;
@@ -79,6 +80,7 @@ package gx_remap_pkg;
     logic locked;
     logic entry_write;
     logic access_write;
+    logic access_clear;
     logic [GX_SLOT_IN_TLINE_W-1:0] slot;
     gx_entry_t entry;
     logic dirty;
@@ -133,7 +135,8 @@ package gx_remap_pkg;
 
   // Operation kinds that look up the table line
   function automatic logic rop_is_lookup(gx_rop_kind_e kind);
-    return kind inside {GX_ROP_READ, GX_ROP_WRITE, GX_ROP_INSTALL, GX_ROP_COMMIT, GX_ROP_ABORT};
+    return kind inside {GX_ROP_READ, GX_ROP_WRITE, GX_ROP_INSTALL, GX_ROP_COMMIT, GX_ROP_ABORT,
+                        GX_ROP_VISIT};
   endfunction
 
   function automatic logic rop_is_host(gx_rop_kind_e kind);

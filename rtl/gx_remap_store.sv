@@ -84,10 +84,16 @@ module gx_remap_store
     entry_write_mask = '0;
     access_write_mask = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      access_write_data[slot] = change.install ? change.data[slot].accessed : change.entry.accessed;
+      if (change.install) begin
+        access_write_data[slot] = change.data[slot].accessed;
+      end else begin
+        access_write_data[slot] = change.entry.accessed && !change.access_clear;
+      end
     end
     if (change.valid && change.install) begin
       entry_write_mask  = '1;
+      access_write_mask = '1;
+    end else if (change.valid && change.access_clear) begin
       access_write_mask = '1;
     end else if (change.valid) begin
       entry_write_mask[change.slot]  = change.entry_write;
@@ -240,7 +246,11 @@ module gx_remap_store
 
   a_install_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-    change.valid && change.install |-> !change.lock && !change.unpin);
+    change.valid && change.install |-> !change.lock && !change.unpin && !change.access_clear);
+
+  a_clear_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    change.valid && change.access_clear |-> !change.entry_write && !change.access_write);
 
   a_read_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(read_enable));

@@ -91,6 +91,12 @@ module gx_remap_xlate
     output logic mev_valid,
     output gx_mev_t mev,
 
+    // Visit results and far accesses
+    output logic scan_done_valid,
+    output gx_scan_result_t scan_done,
+    output logic touch_valid,
+    output gx_touch_t touch,
+
     // Failed table reads
     output logic [CFG.hosts-1:0] terr_valid,
     input logic [CFG.hosts-1:0] terr_ready,
@@ -192,12 +198,19 @@ module gx_remap_xlate
   logic install_op;
   logic buffer_taken;
   logic victim_push;
+  logic [GX_ENTRIES_PER_TLINE-1:0] accessed_mask;
+  logic [GX_ENTRIES_PER_TLINE-1:0] cold_mask;
+  logic [GX_CHAN_W-1:0] touch_chan;
 
   logic [NC-1:0] xq_valid_next;
   gx_xreq_t [NC-1:0] xq_next;
   logic [1:0] epoch_add_next;
   logic mev_valid_next;
   gx_mev_t mev_next;
+  logic scan_done_valid_next;
+  gx_scan_result_t scan_done_next;
+  logic touch_valid_next;
+  gx_touch_t touch_next;
   logic [HOSTS-1:0][1:0] xq_return_next;
   logic [HOSTS-1:0] miss_return_next;
   logic mop_done_next;
@@ -241,7 +254,7 @@ module gx_remap_xlate
     action = GX_ACT_NONE;
     if (xlate_valid) begin
       case (xlate_op.kind)
-        GX_ROP_READ, GX_ROP_WRITE, GX_ROP_INSTALL, GX_ROP_COMMIT, GX_ROP_ABORT: begin
+        GX_ROP_READ, GX_ROP_WRITE, GX_ROP_INSTALL, GX_ROP_COMMIT, GX_ROP_ABORT, GX_ROP_VISIT: begin
           if (replay) begin
             action = xlate_op.error ? GX_ACT_ERROR : GX_ACT_EXECUTE;
           end else if (host_op && xlate_op.source == GX_RSRC_NEW && host_parked) begin
@@ -316,6 +329,15 @@ module gx_remap_xlate
     install_ok = (xlate_entry.tier != xlate_op.dst_tier) && !xlate_entry.migrating;
   end
 
+  // Access bits and cold entries of the line
+  always_comb begin
+    for (int slot = 0; slot < GX_ENTRIES_PER_TLINE; slot++) begin
+      accessed_mask[slot] = xlate_line[slot].accessed;
+      cold_mask[slot] = xlate_line[slot].tier == GX_TIER_NEAR && !xlate_line[slot].migrating
+          && !xlate_line[slot].accessed;
+    end
+  end
+
   // Form the outputs of the operation
   always_comb begin
     gx_xreq_t request;
@@ -340,6 +362,10 @@ module gx_remap_xlate
     mev_next.slot = xlate_op.slot;
     mev_next.line = xlate_op.line;
     mev_next.entry = xlate_entry;
+    scan_done_valid_next = 1'b0;
+    scan_done_next = '0;
+    scan_done_next.host = xlate_op.host;
+    scan_done_next.tline = tline;
     xq_return_next = '0;
     miss_return_next = '0;
     mop_done_next = 1'b0;
@@ -436,6 +462,14 @@ module gx_remap_xlate
             mev_next.kind = GX_MEV_ABORTED;
             mev_next.entry = new_entry;
           end
+          GX_ROP_VISIT: begin
+            // Report the cold entries and clear every access bit
+            mop_done_next = 1'b1;
+            scan_done_valid_next = 1'b1;
+            scan_done_next.cold = cold_mask;
+            change.access_clear = 1'b1;
+            change.dirty = (accessed_mask != '0);
+          end
           default: begin
           end
         endcase
@@ -451,7 +485,9 @@ module gx_remap_xlate
         end else begin
           miss_return_next[host_index(xlate_op.host)] = 1'b1;
           mop_done_next = 1'b1;
-          mev_valid_next = 1'b1;
+          scan_done_valid_next = (xlate_op.kind == GX_ROP_VISIT);
+          scan_done_next.error = 1'b1;
+          mev_valid_next = (xlate_op.kind != GX_ROP_VISIT);
           mev_next.kind = GX_MEV_FETCH_ERROR;
         end
       end
@@ -525,6 +561,17 @@ module gx_remap_xlate
     endcase
   end
 
+  // Far access of a host request
+  // A mirrored write counts once, on its source frame when that is far.
+  always_comb begin
+    touch_chan = (xlate_entry.tier == GX_TIER_FAR) ? source_place.chan : dest_place.chan;
+    touch_valid_next = action == GX_ACT_EXECUTE && host_op
+        && (xlate_entry.tier == GX_TIER_FAR || (pair && dest_tier == GX_TIER_FAR));
+    touch_next.host = xlate_op.host;
+    touch_next.page = xlate_op.page;
+    touch_next.far_chan = touch_chan - GX_CHAN_W'(NN);
+  end
+
   // Return the write-back credit that a fill or relock did not use
   assign install_op = rop_is_install(xlate_op.kind) && !xlate_op.error;
   assign buffer_return = xlate_valid && install_op && !buffer_taken;
@@ -580,6 +627,10 @@ module gx_remap_xlate
       epoch_add <= '0;
       mev_valid <= 1'b0;
       mev <= '0;
+      scan_done_valid <= 1'b0;
+      scan_done <= '0;
+      touch_valid <= 1'b0;
+      touch <= '0;
       xq_return <= '0;
       miss_return <= '0;
       mop_done <= 1'b0;
@@ -598,6 +649,14 @@ module gx_remap_xlate
       mev_valid <= mev_valid_next;
       if (mev_valid_next) begin
         mev <= mev_next;
+      end
+      scan_done_valid <= scan_done_valid_next;
+      if (scan_done_valid_next) begin
+        scan_done <= scan_done_next;
+      end
+      touch_valid <= touch_valid_next;
+      if (touch_valid_next) begin
+        touch <= touch_next;
       end
       xq_return <= xq_return_next;
       miss_return <= miss_return_next;
@@ -669,6 +728,19 @@ module gx_remap_xlate
 
   a_terr_space :
   assert property (@(posedge clk) disable iff (!rst_n) (terr_push & ~terr_push_ready) == '0);
+
+  a_every_kind_acts :
+  assert property (@(posedge clk) disable iff (!rst_n) xlate_valid |-> action != GX_ACT_NONE);
+
+  a_visit_reports_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scan_done_valid |-> xq_valid == '0 && !mev_valid && !touch_valid);
+
+  a_touch_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n) touch_valid |-> host_halves != 0);
+
+  a_touch_far_channel :
+  assert property (@(posedge clk) disable iff (!rst_n) touch_valid |-> 32'(touch.far_chan) < NF);
 
   a_xq_at_most_two :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(xq_valid) <= 2);

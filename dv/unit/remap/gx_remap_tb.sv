@@ -80,6 +80,13 @@ module gx_remap_tb #(
   gx_slot_view_t [SLOTS-1:0] slot_view;
   logic mev_valid;
   gx_mev_t mev;
+  logic scan_valid;
+  logic scan_ready;
+  gx_scan_t scan;
+  logic scan_done_valid;
+  gx_scan_result_t scan_done;
+  logic touch_valid;
+  gx_touch_t touch;
   logic [NC-1:0] xq_valid;
   gx_xreq_t [NC-1:0] xq;
   logic [NC-1:0][HOSTS-1:0] xq_release;
@@ -116,6 +123,13 @@ module gx_remap_tb #(
       .slot_view(slot_view),
       .mev_valid(mev_valid),
       .mev(mev),
+      .scan_valid(scan_valid),
+      .scan_ready(scan_ready),
+      .scan(scan),
+      .scan_done_valid(scan_done_valid),
+      .scan_done(scan_done),
+      .touch_valid(touch_valid),
+      .touch(touch),
       .xq_valid(xq_valid),
       .xq(xq),
       .xq_release(xq_release),
@@ -214,6 +228,20 @@ module gx_remap_tb #(
   } send_t;
 
   send_t send_queue[HOSTS][$];
+
+  // Cold scanner model, one visit at a time
+  int visit_line;
+  bit visit_accepted;
+  int visit_rate;
+  int visits_done;
+  int visit_errors;
+  logic [15:0] last_cold;
+  bit last_visit_error;
+
+  // Far accesses seen
+  int touch_count;
+  int touch_pair_source;
+  int touch_pair_dest;
 
   // Migration engine model
   typedef struct {
@@ -458,6 +486,46 @@ module gx_remap_tb #(
       end
     end
 
+    // One far access per request, on the source frame when it is far
+    begin
+      bit expect_touch;
+      int touch_frame;
+      expect_touch = 0;
+      touch_frame  = 0;
+      if (entry.tier == GX_TIER_FAR) begin
+        expect_touch = 1;
+        touch_frame  = int'(entry.frame);
+        touch_pair_source += int'(pair);
+      end else if (pair && slots[slot_index].dst_tier == GX_TIER_FAR) begin
+        expect_touch = 1;
+        touch_frame  = slots[slot_index].dst_frame;
+        touch_pair_dest++;
+      end
+      check(touch_valid == expect_touch, $sformatf(
+            "host %0d tag %0d page %0d touch %0d, expected %0d",
+            host,
+            tag,
+            request.page,
+            touch_valid,
+            expect_touch
+            ));
+      if (expect_touch && touch_valid) begin
+        check(
+            int'(touch.host) == host && int'(touch.page) == request.page
+                && int'(touch.far_chan) == touch_frame % NF,
+            $sformatf(
+            "touch host %0d page %0d channel %0d, expected %0d %0d %0d",
+            touch.host,
+            touch.page,
+            touch.far_chan,
+            host,
+            request.page,
+            touch_frame % NF
+            ));
+        touch_count++;
+      end
+    end
+
     seen_source = 0;
     seen_dest   = 0;
     foreach (halves[index]) begin
@@ -610,6 +678,58 @@ module gx_remap_tb #(
     endcase
   endtask
 
+  // Result of a visit
+  // An entry is cold when it is near, not migrating and its access bit is
+  // clear. The visit then clears every access bit of the line.
+  task automatic check_visit();
+    logic [15:0] expected;
+    if (visit_line < 0 || !visit_accepted) begin
+      check(0, "visit result without a visit");
+      return;
+    end
+    check(int'(scan_done.tline) == visit_line && int'(scan_done.host) == line_owner(visit_line),
+          $sformatf(
+          "visit result for line %0d host %0d, expected %0d",
+          scan_done.tline,
+          scan_done.host,
+          visit_line
+          ));
+    if (scan_done.error) begin
+      check(read_errors_fired.exists(visit_line), "visit error without a table read error");
+      check(scan_done.cold == '0, "failed visit reports no cold entry");
+      visit_errors++;
+    end else begin
+      for (int slot = 0; slot < 16; slot++) begin
+        gx_entry_t entry;
+        entry = ref_table[page_of(visit_line, slot)];
+        expected[slot] = entry.tier == GX_TIER_NEAR && !entry.migrating && !entry.accessed;
+        ref_table[page_of(visit_line, slot)].accessed = 1'b0;
+      end
+      check(scan_done.cold == expected, $sformatf(
+            "visit of line %0d: cold %h, expected %h", visit_line, scan_done.cold, expected));
+    end
+    last_cold = scan_done.cold;
+    last_visit_error = scan_done.error;
+    visits_done++;
+    visit_line = -1;
+    visit_accepted = 0;
+  endtask
+
+  // Cold scanner driver
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scan_valid <= 1'b0;
+      scan <= '0;
+    end else if (scan_valid && scan_ready) begin
+      visit_accepted = 1;
+      scan_valid <= 1'b0;
+    end else if (!scan_valid && visit_line >= 0 && !visit_accepted && ($urandom % 100) < 80) begin
+      scan_valid <= 1'b1;
+      scan.host  <= GX_HOST_W'(line_owner(visit_line));
+      scan.tline <= GX_TLINE_W'(visit_line);
+    end
+  end
+
   // Observe the translation stage outputs
   // The slot view is driven from here, after the events of this cycle, as
   // the migration engine registers it.
@@ -665,6 +785,11 @@ module gx_remap_tb #(
       end
       if (host >= 0) begin
         check_translation(host, tag, halves, channels);
+      end else begin
+        check(!touch_valid, "touch without a host request");
+      end
+      if (scan_done_valid) begin
+        check_visit();
       end
 
       // Error completions
@@ -710,7 +835,7 @@ module gx_remap_tb #(
     end else begin
       check(
           dreq_ready == '0 && mop_ready == '0 && creq_valid == '0 && xq_valid == '0
-            && !mev_valid && terr_valid == '0,
+            && !mev_valid && terr_valid == '0 && !scan_ready && !scan_done_valid && !touch_valid,
           "no transfer while in reset");
     end
 
@@ -900,7 +1025,7 @@ module gx_remap_tb #(
 
   function automatic int outstanding_count();
     int count;
-    count = 0;
+    count = int'(visit_line >= 0);
     for (int host = 0; host < HOSTS; host++) begin
       count += send_queue[host].size();
       for (int tag = 0; tag < MAX_TAGS; tag++) begin
@@ -948,6 +1073,7 @@ module gx_remap_tb #(
     end
     $display("  mops queued %0d, mop pending %0d, memory pending %0d, buffer %b", mop_queue.size(),
              dut.u_queue.mop_pending, memory_pending.size(), dut.u_walker.u_buffer.valid);
+    $display("  visit of line %0d, accepted %0d", visit_line, visit_accepted);
   endtask
 
   // Stop at the first hang
@@ -1154,6 +1280,8 @@ module gx_remap_tb #(
       end
     end
     mop_queue.delete();
+    visit_line = -1;
+    visit_accepted = 0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       slots[slot] = empty_slot();
       for (int line = 0; line < 64; line++) begin
@@ -1257,6 +1385,9 @@ module gx_remap_tb #(
           started++;
         end
       end
+      if (visit_line < 0 && ($urandom % 1000) < visit_rate) begin
+        visit_line = lines[$urandom%lines.size()];
+      end
       if (($urandom % 10000) < error_rate) begin
         read_error_armed[lines[$urandom%lines.size()]] = 1;
       end
@@ -1345,6 +1476,11 @@ module gx_remap_tb #(
   int cover_install;
   int cover_fill_locked;
   int cover_response_at_lookup;
+  int cover_visit_hit;
+  int cover_visit_miss;
+  int cover_visit_join;
+  int cover_visit_to_younger;
+  int cover_change_to_visit;
 
   always @(posedge clk) begin
     if (rst_n && dut.u_xlate.xlate_valid) begin
@@ -1371,6 +1507,32 @@ module gx_remap_tb #(
         end
       endcase
       cover_alloc_bypass += int'(dut.u_xlate.previous_match);
+      if (dut.u_xlate.xlate_op.kind == gx_remap_pkg::GX_ROP_VISIT) begin
+        cover_visit_hit += int'(dut.u_xlate.action == gx_remap_pkg::GX_ACT_EXECUTE
+                                && !dut.u_xlate.replay);
+        cover_visit_miss += int'(dut.u_xlate.action == gx_remap_pkg::GX_ACT_ALLOC);
+        cover_visit_join += int'(dut.u_xlate.action == gx_remap_pkg::GX_ACT_JOIN);
+      end
+    end
+
+    // Line changes passed between a visit and the operations on its line
+    // right behind it, in the way-select and the RAM-read stage
+    if (rst_n && dut.u_xlate.change.valid && !dut.u_xlate.change.install) begin
+      bit visit_change;
+      visit_change = dut.u_xlate.change.access_clear;
+      if (dut.u_lookup.select_stage_valid
+          && dut.u_lookup.select_tline == dut.u_xlate.change.tline) begin
+        cover_visit_to_younger += int'(visit_change && dut.u_lookup.select_stage_op.kind inside {
+            gx_remap_pkg::GX_ROP_READ, gx_remap_pkg::GX_ROP_WRITE});
+        cover_change_to_visit += int'(!visit_change
+                                      && dut.u_lookup.select_stage_op.kind == gx_remap_pkg::GX_ROP_VISIT);
+      end
+      if (dut.u_lookup.read_stage_valid && dut.u_lookup.read_tline == dut.u_xlate.change.tline) begin
+        cover_visit_to_younger += int'(visit_change && dut.u_lookup.read_op.kind inside {
+            gx_remap_pkg::GX_ROP_READ, gx_remap_pkg::GX_ROP_WRITE});
+        cover_change_to_visit += int'(!visit_change
+                                      && dut.u_lookup.read_op.kind == gx_remap_pkg::GX_ROP_VISIT);
+      end
     end
     if (rst_n && dut.u_walker.u_buffer.lookup_hit) begin
       for (int chan = 0; chan < NN; chan++) begin
@@ -1395,6 +1557,18 @@ module gx_remap_tb #(
           "parks, joins and replays covered");
     check(LARGE || cover_relock > 0, "relock covered");
     check(LARGE || cover_fill_locked > 0, "fill from a failed write-back covered");
+    $display("cover: %0d visit hits, %0d visit misses, %0d visits joining a miss, %0d errors",
+             cover_visit_hit, cover_visit_miss, cover_visit_join, visit_errors);
+    $display("cover: %0d visit changes to younger requests, %0d request changes to a visit",
+             cover_visit_to_younger, cover_change_to_visit);
+    $display("cover: %0d touches, %0d of mirrored writes from the source, %0d from the destination",
+             touch_count, touch_pair_source, touch_pair_dest);
+    check(cover_visit_hit > 0 && cover_visit_miss > 0 && cover_visit_join > 0,
+          "visit hits, misses and joins covered");
+    check(cover_visit_to_younger > 0 && cover_change_to_visit > 0,
+          "line changes forwarded between visits and requests covered");
+    check(touch_count > 0 && touch_pair_source > 0 && touch_pair_dest > 0,
+          "touches of plain and mirrored requests covered");
   endtask
 
   // Directed tests
@@ -1417,6 +1591,9 @@ module gx_remap_tb #(
     foreign_responses = 1;
     release_stall = 0;
     stall_enable = 0;
+    visit_line = -1;
+    visit_accepted = 0;
+    visit_rate = 20;
     stall_left = 0;
     next_near_frame = 'h40;
     next_far_frame = POOL_PAGES + 'h40;
@@ -1437,7 +1614,13 @@ module gx_remap_tb #(
     test_hit_latency();
     test_coalescing();
     test_forwarding();
+    test_visit_cold();
+    test_visit_miss();
+    test_visit_error();
+    test_visit_forwarding();
+    test_touches();
     if (!LARGE) begin
+      test_visit_write_back();
       test_park_behind_parked_miss();
       test_line_quota();
       test_write_back_buffer();

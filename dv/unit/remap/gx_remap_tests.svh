@@ -73,21 +73,27 @@ function automatic logic [511:0] reference_line(int tline);
   return line;
 endfunction
 
-// An access in the first cycle after reset ends
+// An access and a visit in the first cycle after reset ends
 task automatic test_first_cycle_after_reset();
   int tag;
   int tline;
+  int visits_before;
   apply_reset();
   tline = fresh_line(1 % HOSTS);
   @(negedge clk);
   rst_n = 1'b0;
   issue_tag(1 % HOSTS, 1'b0, page_of(tline, 3), 7, tag);
+  visits_before = visits_done;
+  visit_line = fresh_line(0);
+  visit_accepted = 0;
   repeat (3) @(posedge clk);
   check(!tag_accepted[1%HOSTS][tag], "no request accepted while in reset");
+  check(!visit_accepted, "no visit accepted while in reset");
   @(negedge clk);
   rst_n = 1'b1;
   wait_idle("first cycle after reset");
   check(last_translate_cycle[1%HOSTS][tag] > 0, "request presented at reset release translated");
+  check(visits_done == visits_before + 1, "visit presented at reset release completed");
   $display("[%0d] first cycle after reset: done", cycle);
 endtask
 
@@ -603,6 +609,9 @@ task automatic test_reset_in_traffic();
         issue(line_owner(tline), ($urandom % 2) == 1, page_of(tline, $urandom % 16), 0);
       end
     end
+    if (visit_line < 0 && ($urandom % 50) == 0) begin
+      visit_line = bank_lines[$urandom%bank_lines.size()];
+    end
     @(posedge clk);
   end
   check(outstanding_count() != 0 || memory_pending.size() != 0, "traffic in flight at reset");
@@ -1007,4 +1016,304 @@ task automatic test_migration_share();
   end
   wait_idle("share cleanup");
   $display("[%0d] migration share: %0d tokens against %0d requests", cycle, tokens, translated);
+endtask
+
+// Visit one line and wait for its result
+task automatic run_visit(input int tline);
+  int waited;
+  waited = 0;
+  while (visit_line >= 0 && waited < 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+  visit_line = tline;
+  visit_accepted = 0;
+  touched[tline] = 1;
+  waited = 0;
+  while (visit_line >= 0 && waited < 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (visit_line >= 0) begin
+    check(0, $sformatf("visit of line %0d still open after %0d cycles", tline, waited));
+    dump_state();
+    stop_on_hang();
+  end
+endtask
+
+// Run a migration to its end, or abort it once it is installed
+task automatic finish_migration(input int slot, input bit do_abort);
+  int waited;
+  waited = 0;
+  while (slots[slot].allocated && waited < 20000) begin
+    if (do_abort && slots[slot].installed) begin
+      slots[slot].abort_wanted = 1;
+    end
+    if (mop_queue.size() < 2) begin
+      advance_migrations(0);
+    end
+    @(posedge clk);
+    waited++;
+  end
+  check(!slots[slot].allocated, "migration finished");
+endtask
+
+// Cold masks of one line across accesses, visits and a migration
+// Pages 2, 5 and 9 are promoted, so the commit leaves their access bits clear.
+task automatic test_visit_cold();
+  int host;
+  int tline;
+  int slot;
+  int waited;
+  host  = 2 % HOSTS;
+  tline = fresh_line(host);
+  run_migration(page_of(tline, 2), 1);
+  run_migration(page_of(tline, 5), 1);
+  run_migration(page_of(tline, 9), 1);
+  issue(host, 1'b0, page_of(tline, 5), 0);
+  issue(host, 1'b1, page_of(tline, 0), 1);
+  wait_idle("visit setup");
+
+  run_visit(tline);
+  check(!last_visit_error && last_cold == 16'h0204, $sformatf(
+        "first visit: untouched near pages 2 and 9 cold (%h)", last_cold));
+  run_visit(tline);
+  check(last_cold == 16'h0224, $sformatf(
+        "second visit: page 5 cold once its access bit was cleared (%h)", last_cold));
+  issue(host, 1'b1, page_of(tline, 9), 2);
+  wait_idle("write between visits");
+  run_visit(tline);
+  check(last_cold == 16'h0024, $sformatf(
+        "third visit: page 9 written since the last visit (%h)", last_cold));
+
+  // A page under migration is never cold
+  start_migration(page_of(tline, 2), slot);
+  waited = 0;
+  while (!slots[slot].installed && waited < 4000) begin
+    @(posedge clk);
+    waited++;
+  end
+  run_visit(tline);
+  check(last_cold == 16'h0220, $sformatf("visit during a migration of page 2 (%h)", last_cold));
+  finish_migration(slot, 1);
+  run_visit(tline);
+  check(last_cold == 16'h0224, $sformatf("visit after the abort (%h)", last_cold));
+  $display("[%0d] visit cold masks: line %0d checked over 5 visits", cycle, tline);
+endtask
+
+// A visit of a line that is not cached fetches it as a miss of its owner
+// would, alone or together with host misses of the line
+task automatic test_visit_miss();
+  int host;
+  int tline;
+  int tag;
+  int reads_before;
+  host = 1 % HOSTS;
+
+  // Alone, then hit by a host read
+  tline = fresh_line(host);
+  reads_before = memory_reads.exists(tline) ? memory_reads[tline] : 0;
+  run_visit(tline);
+  check(!last_visit_error && last_cold == '0, "visit of a far line reports no cold entry");
+  check(memory_reads[tline] == reads_before + 1, "visit miss reads the line once");
+  issue_tag(host, 1'b0, page_of(tline, 7), 0, tag);
+  wait_idle("read after a visit miss");
+  check(memory_reads[tline] == reads_before + 1, "line cached by the visit");
+
+  // Behind a host miss of the line
+  tline = fresh_line(host);
+  reads_before = memory_reads.exists(tline) ? memory_reads[tline] : 0;
+  extra_read_delay[tline] = 120;
+  issue(host, 1'b0, page_of(tline, 1), 0);
+  issue(host, 1'b1, page_of(tline, 2), 0);
+  wait_cycles(20);
+  run_visit(tline);
+  wait_idle("visit behind a host miss");
+  check(memory_reads[tline] == reads_before + 1, $sformatf(
+        "visit joins the host miss (%0d reads)", memory_reads[tline] - reads_before));
+  extra_read_delay.delete(tline);
+
+  // Ahead of host misses of the line
+  tline = fresh_line(host);
+  reads_before = memory_reads.exists(tline) ? memory_reads[tline] : 0;
+  extra_read_delay[tline] = 120;
+  fork
+    run_visit(tline);
+  join_none
+  wait_cycles(12);
+  for (int index = 0; index < 4; index++) begin
+    issue(host, index[0], page_of(tline, index), index);
+  end
+  wait fork;
+  wait_idle("host misses behind a visit");
+  check(memory_reads[tline] == reads_before + 1, $sformatf(
+        "host misses join the visit (%0d reads)", memory_reads[tline] - reads_before));
+  extra_read_delay.delete(tline);
+  $display("[%0d] visit misses: fetched once alone, behind and ahead of host misses", cycle);
+endtask
+
+// The access bits cleared by a visit reach memory, and a visit that clears
+// none leaves the line clean
+task automatic test_visit_write_back();
+  int host;
+  int tline;
+  int writes_before;
+  host  = 3 % HOSTS;
+  tline = fresh_line(host);
+  run_migration(page_of(tline, 4), 1);
+  issue(host, 1'b0, page_of(tline, 4), 0);
+  wait_idle("visit write-back setup");
+  crowd_set(tline, 2);
+  wait_idle("visit write-back eviction");
+  check(memory[tline][32*4+30] === 1'b1, "access bit of page 4 set in memory");
+
+  // The fetched line is clean until the visit clears the bit
+  run_visit(tline);
+  check(last_cold == '0, "accessed page is not cold");
+  writes_before = memory_writes[tline];
+  crowd_set(tline, 2);
+  wait_idle("evict the visited line");
+  check(memory_writes[tline] == writes_before + 1, "line with a cleared bit written back");
+  check(memory[tline] === reference_line(tline) && memory[tline][32*4+30] === 1'b0,
+        "cleared access bit in memory");
+
+  // Nothing to clear, so nothing to write
+  run_visit(tline);
+  check(last_cold == 16'h0010, $sformatf("page 4 cold on the next visit (%h)", last_cold));
+  writes_before = memory_writes[tline];
+  crowd_set(tline, 2);
+  wait_idle("evict the clean line");
+  check(memory_writes[tline] == writes_before, "visit that clears nothing leaves the line clean");
+  $display("[%0d] visit write-back: cleared bits written, clean line dropped", cycle);
+endtask
+
+// A failed table read completes the visit with an error
+task automatic test_visit_error();
+  int host;
+  int tline;
+  int faults_before;
+  int terr_before;
+  int reads_before;
+  host = 3 % HOSTS;
+
+  tline = fresh_line(host);
+  read_error_armed[tline] = 1;
+  faults_before = fault_read_count;
+  run_visit(tline);
+  check(last_visit_error && last_cold == '0, "visit of a line whose read fails");
+  check(fault_read_count == faults_before + 1, "one table read fault");
+  reads_before = memory_reads[tline];
+  run_visit(tline);
+  check(!last_visit_error && memory_reads[tline] == reads_before + 1,
+        "next visit reads the line again");
+  read_errors_fired.delete(tline);
+
+  // Visit and host read waiting on one failed read
+  tline = fresh_line(host);
+  read_error_armed[tline] = 1;
+  extra_read_delay[tline] = 80;
+  terr_before = terr_count;
+  issue(host, 1'b0, page_of(tline, 3), 0);
+  wait_cycles(15);
+  run_visit(tline);
+  wait_idle("visit and request on a failed read");
+  check(last_visit_error, "visit joined to a failed read reports the error");
+  check(terr_count == terr_before + 1, "request on the failed read completes with an error");
+  extra_read_delay.delete(tline);
+  read_errors_fired.delete(tline);
+  $display("[%0d] visit errors: %0d visits failed so far", cycle, visit_errors);
+endtask
+
+// Visits and host requests on one line right behind each other
+// The cold mask of every visit is checked against the reference, so a change
+// that is not forwarded between them shows as a wrong mask.
+task automatic test_visit_forwarding();
+  int host;
+  int tline;
+  int other;
+  host  = 0;
+  tline = fresh_line(host);
+  other = -1;
+  foreach (set_lines[line_set(
+      tline
+  )][index]) begin
+    int candidate = set_lines[line_set(tline)][index];
+    if (other < 0 && candidate != tline && !locked_line[candidate]) begin
+      other = candidate;
+    end
+  end
+  check(other >= 0, "second line in the set of the visited line");
+  touched[other] = 1;
+  for (int slot = 0; slot < 4; slot++) begin
+    run_migration(page_of(tline, slot), 1);
+  end
+  issue(line_owner(other), 1'b0, page_of(other, 0), 0);
+  wait_idle("visit forwarding setup");
+  for (int trial = 0; trial < 60; trial++) begin
+    fork
+      run_visit(tline);
+    join_none
+    wait_cycles(trial % 7);
+    for (int index = 0; index < 1 + trial % 3; index++) begin
+      int slot;
+      slot = $urandom % 6;
+      issue(host, ($urandom % 2) == 1, page_of(tline, slot), $urandom % 8);
+      if ((trial % 4) == 0) begin
+        issue(line_owner(other), 1'b0, page_of(other, slot), 0);
+      end
+    end
+    wait fork;
+    wait_idle("visit forwarding");
+  end
+  run_visit(tline);
+  $display("[%0d] visit forwarding: %0d visit changes to requests, %0d request changes to visits",
+           cycle, cover_visit_to_younger, cover_change_to_visit);
+endtask
+
+// Far accesses: plain reads and writes, and writes mirrored to a far frame
+task automatic test_touches();
+  int host;
+  int tline;
+  int page;
+  int slot;
+  int waited;
+  int touches_before;
+  int dest_before;
+  host  = 1 % HOSTS;
+  tline = fresh_line(host);
+  run_migration(page_of(tline, 3), 1);
+  touches_before = touch_count;
+  for (int index = 0; index < 12; index++) begin
+    issue(host, index[0], page_of(tline, index % 4), index);
+  end
+  wait_idle("touches");
+  check(touch_count - touches_before == 9, $sformatf(
+        "nine of twelve requests go to far frames (%0d touches)", touch_count - touches_before));
+
+  // Demote page 3 and write the lines whose copy has started
+  page = page_of(tline, 3);
+  start_migration(page, slot);
+  slots[slot].hold_commit = 1;
+  waited = 0;
+  while (!slots[slot].installed && waited < 4000) begin
+    @(posedge clk);
+    waited++;
+  end
+  for (int line = 0; line < 4; line++) begin
+    send_mop(slot, GX_MOP_TOKEN, line);
+  end
+  wait_cycles(200);
+  touches_before = touch_count;
+  dest_before = touch_pair_dest;
+  for (int line = 0; line < 4; line++) begin
+    issue(host, 1'b1, page, line);
+  end
+  wait_idle("mirrored writes");
+  check(touch_count - touches_before == 4 && touch_pair_dest - dest_before == 4,
+        "each mirrored write to a far destination touches once");
+  slots[slot].hold_commit = 0;
+  finish_migration(slot, 0);
+  check(ref_table[page].tier == GX_TIER_FAR, "page demoted");
+  $display("[%0d] touches: %0d so far, %0d from mirrored writes", cycle, touch_count,
+           touch_pair_source + touch_pair_dest);
 endtask
