@@ -230,9 +230,27 @@ has an open MSHR parks on it even on a hit.
 The accessed bits of each way sit in a RAM of their own with one write enable
 per bit, so the translation stage sets or clears a bit without writing the
 entry. Each host has eight miss-buffer entries in each bank. At most two
-migration operations that can miss are in a bank at once, and two MSHRs are kept
-back for them. Migration operations get at most one grant in four while hosts
-wait.
+migration operations or scanner visits that can miss are in a bank at once, and
+two MSHRs are kept back for them. Migration operations get at most one grant in
+four while hosts wait.
+
+A visit of the cold scanner waits in a one-entry queue of its bank and is
+granted like a migration operation, within the same share of grants. It takes a
+miss-buffer entry of the line's owner when it is granted and counts among the
+operations that may wait on a table fetch. A waiting visit keeps one place of
+that count for itself, so migration operations cannot hold it off. On a hit the
+translation stage reports the entries that are near, not migrating and not
+accessed, then clears all 16 accessed bits through the bit mask of the
+accessed-bit RAM. The line becomes dirty only if a bit was set, and the clear is
+forwarded to younger operations like any other line change. A visit that misses
+allocates an MSHR outside its owner's quota, as a commit does, and replays as a
+hit after the fill. A visit whose table read fails reports an error and no cold
+entry.
+
+For every host read or write sent to a far frame, the translation stage also
+sends one touch to the hot-page tracker, registered with the sub-queue append.
+A mirrored write is counted on its source frame when that is far, else on its
+destination.
 
 Channel
 -------
