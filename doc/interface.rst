@@ -517,10 +517,17 @@ Cold scanner
 
 While ``SCAN_INTERVAL`` is not 0 and table-init has completed, the scanner
 visits the table lines of the pool in order, from line 0 to line
-``ceil(POOL_PAGES / 16) - 1``, and starts over. A line that lies in no host's
-pool range is skipped without a visit. One visit is in flight at a time, and a
-visit starts at least ``SCAN_INTERVAL`` cycles after the previous one started.
-Each full pass is a sweep.
+``ceil(POOL_PAGES / 16) - 1``, and starts over. A line belongs to the host whose
+pool range holds the line's first page, and a line that belongs to no host is
+skipped without a visit. One visit is in flight at a time, and a visit starts at
+least ``SCAN_INTERVAL`` cycles after the bank accepted the previous one. Each
+full pass is a sweep.
+
+A stop (``SCAN_INTERVAL`` written to 0) keeps the scanner's place and takes
+effect within two cycles, and a visit already offered to its bank completes. A
+change of ``POOL_PAGES`` or of any host's pool range, and every completed
+table-init, restart the sweep at line 0. Change the pool ranges only while the
+scanner is stopped.
 
 A visit passes the line's remap bank like a migration operation. If the line is
 not cached it is fetched and cached as a miss of its owner would be. At the
@@ -536,10 +543,12 @@ host h updates h's list as follows.
 1. A listed page of the line that is not cold leaves the list.
 2. A listed page that is cold has its count raised by one.
 3. A cold page that is not listed enters with a count of 1 if the list has a
-   free entry, and is passed over otherwise.
+   free entry, and is passed over otherwise. New pages of one line enter in
+   page order, each into the lowest-numbered free entry.
 
-The policy engine takes a host's candidate with the highest count (the
-lowest-numbered one of equal counts), which leaves the list.
+A visit whose table read fails therefore removes the line's listed pages. The
+policy engine takes a host's candidate with the highest count (the one in the
+lowest-numbered entry of equal counts), which leaves the list.
 
 Policy engine
 ~~~~~~~~~~~~~

@@ -252,6 +252,26 @@ sends one touch to the hot-page tracker, registered with the sub-queue append.
 A mirrored write is counted on its source frame when that is far, else on its
 destination.
 
+Cold scanner
+------------
+
+The cold scanner keeps the pool and each host's range as table-line bounds,
+registered from the registers. Its walker takes two cycles per step. The first
+compares the current line with every range, and the second either takes the
+owner or jumps to the nearest range start ahead, so a gap between ranges costs
+one step whatever its size. The walker prepares the next line while a visit is
+in flight and stands still while the scanner is stopped. A visit is in flight
+from its offer to a bank until its result has been applied to the lists.
+
+The lists are held in flops. A result is compared with every entry of the
+owner's list at once. In the next cycle the listed pages that are no longer
+cold are removed and the others are counted, and new cold pages then enter one
+per cycle. A result therefore takes three cycles plus one per new entry. Each
+head is picked every cycle by a tournament over the counts of its list and
+registered with its page. ``cold_valid`` is low in the cycle after a take and
+while a result of that host is being applied, which keeps takes and updates off
+the same list.
+
 Channel
 -------
 

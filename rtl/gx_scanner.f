@@ -1,0 +1,2 @@
+rtl/gx_cold_lists.sv
+rtl/gx_cold_scanner.sv
