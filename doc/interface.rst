@@ -582,7 +582,11 @@ candidate, so the cold scanner must run for a cap cut to take effect.
 
 The engine never demotes a host below its reservation and never demotes one
 host's page to make room for another. Software commands go first, then cap
-demotions, then swaps and promotions.
+demotions, then swaps and promotions. Automatic moves skip a host that has
+``HOST_SLOT_LIMIT`` migrations running. A cold page that the engine took but no
+longer needs to demote is dropped, and the scanner finds it again in a later
+sweep if it stays cold. Thresholds are set about 30 cycles after the epoch
+advance, and promotions wait until then.
 
 Epochs and reclamation
 ----------------------

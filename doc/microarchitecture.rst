@@ -272,6 +272,29 @@ registered with its page. ``cold_valid`` is low in the cycle after a take and
 while a result of that host is being applied, which keeps takes and updates off
 the same list.
 
+Policy engine
+-------------
+
+``gx_policy`` decides software commands in a short pipeline and is the only
+unit that requests migrations. ``gx_policy_quota`` keeps each host's occupancy,
+moves in flight, reservation, cap and budget. It builds the reservation
+shortfall and each host's headroom in a registered adder tree nine cycles deep.
+``gx_policy_auto`` adds the automatic moves. Sixteen cycles after an epoch
+advance, once the tracker shows the finished histograms, it compares one host's
+bins with that host's headroom per cycle and stores the threshold. It then
+reads one hot candidate per cycle, hosts in turn. It shifts the elapsed time by
+the threshold and by the period, so the qualifying test is a 17-bit compare.
+
+Hot candidates and cold pages taken from the scanner share one compare stage
+against the pin and flight tables. A taken page waits in a hold register until
+its demotion is requested or dropped. Any change to the counters holds
+automatic decisions for eight cycles until the headroom has caught up.
+Automatic moves are requested only while no command is queued or being decided,
+and a cap demotion goes before swaps and promotions. For a swap, a host counts
+as at its cap while its occupancy plus its promotions in flight less its
+demotions in flight reaches its cap, so a demotion in flight does not start
+another. A host at its slot limit is skipped instead of being refused.
+
 Channel
 -------
 

@@ -584,6 +584,15 @@ Base registers hold a channel page number, which is channel address bits 43:12.
    * - ``POLICY_CTRL.SWAP``
      - 1
      - Let a host at its cap demote its coldest page to promote a hotter one
+   * - ``SAMPLE_DROPS.COUNT``
+     - 31:0
+     - Samples dropped since the last read, saturating at 2^32 - 1
+   * - ``HOST_THRESHOLD.BIN``
+     - 4:0
+     - Threshold bin of host h
+   * - ``HIST.COUNT``
+     - 15:0
+     - Bin b of host h in the finished epoch
 
 The per-host registers below apply to host h. A host's pool range is
 ``[HOST_POOL_BASE, HOST_POOL_BASE + HOST_POOL_PAGES)``, and it owns every pool

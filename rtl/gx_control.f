@@ -2,4 +2,6 @@ rtl/gx_csr_pkg.sv
 rtl/gx_csr_file.sv
 rtl/gx_fault_log.sv
 rtl/gx_csr.sv
+rtl/gx_policy_quota.sv
+rtl/gx_policy_auto.sv
 rtl/gx_policy.sv

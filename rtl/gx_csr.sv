@@ -6,7 +6,9 @@ module gx_csr
 #(
     parameter gx_cfg_t CFG = GX_CFG_LARGE,
     parameter int unsigned N_FAULT = 1,
-    parameter int unsigned N_FATAL = 1
+    parameter int unsigned N_FATAL = 1,
+    // Only a testbench narrows the drop count, to reach its saturation
+    parameter int unsigned DROPS_W = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,7 +54,10 @@ module gx_csr
     input logic [GX_COUNT_W-1:0] host_near_occupancy[CFG.hosts],
     input logic [GX_COUNT_W-1:0] host_reservation[CFG.hosts],
     input logic [GX_COUNT_W-1:0] host_cap[CFG.hosts],
-    input logic [15:0] host_budget_left[CFG.hosts]
+    input logic [15:0] host_budget_left[CFG.hosts],
+    input logic [4:0] host_threshold[CFG.hosts],
+    input logic [CFG.hosts-1:0][GX_HIST_BINS-1:0][GX_HIST_W-1:0] hist,
+    input logic [2:0] sample_drops
 );
 
   // Sizes
@@ -126,6 +131,12 @@ module gx_csr
   logic [LOST_W-1:0] lost_count;
   logic [LOST_W-1:0] lost_read;
 
+  // Dropped samples
+  logic [DROPS_W-1:0] drops_count;
+  logic [DROPS_W:0] drops_sum;
+  logic [2:0] drops_last;
+  logic drops_clear;
+
   // Table init and fatal
   logic init_busy;
   logic init_finished;
@@ -159,6 +170,7 @@ module gx_csr
       cpl_pop_armed <= 1'b0;
       log_pop_armed <= 1'b0;
       lost_read <= '0;
+      drops_clear <= 1'b0;
     end else if (capture) begin
       setup_seen <= 1'b1;
       access_decode <= setup_decode;
@@ -170,11 +182,14 @@ module gx_csr
           setup_decode.word == WORD_FAULT_INFO_HI && log_head_valid;
       lost_read <= (!pwrite && setup_decode.region == REGION_GLOBAL &&
                     setup_decode.word == WORD_FAULT_LOST) ? lost_count : '0;
+      drops_clear <= !pwrite && setup_decode.region == REGION_GLOBAL &&
+          setup_decode.word == WORD_SAMPLE_DROPS;
     end else if (complete) begin
       setup_seen <= 1'b0;
       cpl_pop_armed <= 1'b0;
       log_pop_armed <= 1'b0;
       lost_read <= '0;
+      drops_clear <= 1'b0;
     end
   end
 
@@ -242,9 +257,12 @@ module gx_csr
             read_value = log_head_valid ? DATA_W'(log_head.info[GX_AXI_ADDR_W-1:32]) : '0;
           end
           WORD_FAULT_LOST: read_value = DATA_W'(lost_count);
+          WORD_SAMPLE_DROPS: read_value = DATA_W'(drops_count);
           default: read_value = file_read_data;
         endcase
       end
+      REGION_HOST_POLICY: read_value = DATA_W'(host_threshold[status_host]);
+      REGION_HIST: read_value = DATA_W'(hist[status_host][setup_decode.word[3:0]]);
       REGION_HOST_STATUS: begin
         case (setup_decode.word[1:0])
           STATUS_NEAR_OCCUPANCY: read_value = DATA_W'(host_near_occupancy[status_host]);
@@ -395,7 +413,26 @@ module gx_csr
       .lost_taken(complete ? lost_read : '0)
   );
 
-  assign log_pop = complete && log_pop_armed;
+  assign log_pop   = complete && log_pop_armed;
+
+  // Count dropped samples
+  // A read returns the count of its setup phase and completes one cycle
+  // later, so what it leaves behind is the drops of those two cycles.
+  assign drops_sum = (DROPS_W + 1)'(drops_count) + (DROPS_W + 1)'(sample_drops);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drops_count <= '0;
+      drops_last  <= '0;
+    end else begin
+      drops_last <= sample_drops;
+      if (complete && drops_clear) begin
+        drops_count <= DROPS_W'(drops_last) + DROPS_W'(sample_drops);
+      end else begin
+        drops_count <= drops_sum[DROPS_W] ? '1 : drops_sum[DROPS_W-1:0];
+      end
+    end
+  end
 
   // Interrupt causes
   always_comb begin
@@ -494,6 +531,13 @@ module gx_csr
 
   a_init_refused_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) init_refused |-> !init_busy);
+
+  // Dropped samples
+  a_drops_clear_access :
+  assert property (@(posedge clk) disable iff (!rst_n) drops_clear |-> complete);
+
+  a_drops_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(sample_drops));
 
   a_fatal_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) fatal |=> fatal);

@@ -86,6 +86,7 @@ module gx_csr_file
           WORD_CREDIT_TIMEOUT: read_data = regs.credit_timeout;
           WORD_SCAN_INTERVAL: read_data = DATA_W'(regs.scan_interval);
           WORD_SAMPLE_LOG2: read_data = DATA_W'(regs.sample_log2);
+          WORD_POLICY_CTRL: read_data = DATA_W'({regs.swap_enable, regs.promote_enable});
           WORD_CMD_PAGE: read_data = DATA_W'(arguments.page);
           WORD_CMD_TARGET: read_data = DATA_W'({arguments.tier, 5'd0, arguments.host});
           WORD_CMD_RESERVE: read_data = DATA_W'(arguments.reserve);
@@ -185,6 +186,12 @@ module gx_csr_file
         WORD_SAMPLE_LOG2: begin
           if (write_strobe[0]) begin
             regs_next.sample_log2 = write_data[3:0];
+          end
+        end
+        WORD_POLICY_CTRL: begin
+          if (write_strobe[0]) begin
+            regs_next.promote_enable = write_data[0];
+            regs_next.swap_enable = write_data[1];
           end
         end
         default: begin

@@ -31,6 +31,7 @@ package gx_csr_pkg;
   localparam logic [WORD_W-1:0] WORD_CREDIT_TIMEOUT = 6'h1B;
   localparam logic [WORD_W-1:0] WORD_SCAN_INTERVAL = 6'h1C;
   localparam logic [WORD_W-1:0] WORD_SAMPLE_LOG2 = 6'h1D;
+  localparam logic [WORD_W-1:0] WORD_POLICY_CTRL = 6'h1E;
   localparam logic [WORD_W-1:0] WORD_CMD_PAGE = 6'h20;
   localparam logic [WORD_W-1:0] WORD_CMD_TARGET = 6'h21;
   localparam logic [WORD_W-1:0] WORD_CMD_RESERVE = 6'h22;
@@ -43,6 +44,7 @@ package gx_csr_pkg;
   localparam logic [WORD_W-1:0] WORD_FAULT_INFO_LO = 6'h29;
   localparam logic [WORD_W-1:0] WORD_FAULT_INFO_HI = 6'h2A;
   localparam logic [WORD_W-1:0] WORD_FAULT_LOST = 6'h2B;
+  localparam logic [WORD_W-1:0] WORD_SAMPLE_DROPS = 6'h2C;
 
   // Per-host configuration words
   localparam logic [WORD_W-1:0] WORD_HOST_POOL_BASE = 6'h00;
@@ -67,11 +69,13 @@ package gx_csr_pkg;
   localparam logic [1:0] STATUS_CAP = 2'd2;
   localparam logic [1:0] STATUS_BUDGET_LEFT = 2'd3;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     REGION_NONE,
     REGION_GLOBAL,
     REGION_HOST_STATUS,
-    REGION_HOST_CONFIG
+    REGION_HOST_CONFIG,
+    REGION_HOST_POLICY,
+    REGION_HIST
   } region_e;
 
   typedef struct packed {
@@ -82,6 +86,8 @@ package gx_csr_pkg;
   } decode_t;
 
   // Decode a word address
+  // The histogram window puts host h at 0x0400 + 0x40 h, so its host comes
+  // from address[8:6] and its bin from address[5:2], the low bits of word.
   function automatic decode_t decode_address(logic [15:2] address, int unsigned hosts,
                                              int unsigned extents);
     decode_t result;
@@ -96,9 +102,9 @@ package gx_csr_pkg;
         WORD_FAR_BASE, WORD_NEAR_STACK_BASE, WORD_FAR_STACK_BASE, WORD_DFQ_BASE,
         WORD_POOL_PAGES, WORD_NEAR_FRAMES, WORD_FAR_FRAMES, WORD_CLASS_SHARE,
         WORD_EPOCH_PERIOD_LOG2, WORD_CREDIT_TIMEOUT, WORD_SCAN_INTERVAL, WORD_SAMPLE_LOG2,
-        WORD_CMD_PAGE, WORD_CMD_TARGET, WORD_CMD_RESERVE, WORD_CMD_CAP, WORD_CMD_BUDGET,
-        WORD_CMD, WORD_QUEUE_STATUS, WORD_CPL, WORD_FAULT, WORD_FAULT_INFO_LO,
-        WORD_FAULT_INFO_HI, WORD_FAULT_LOST: begin
+        WORD_POLICY_CTRL, WORD_CMD_PAGE, WORD_CMD_TARGET, WORD_CMD_RESERVE, WORD_CMD_CAP,
+        WORD_CMD_BUDGET, WORD_CMD, WORD_QUEUE_STATUS, WORD_CPL, WORD_FAULT, WORD_FAULT_INFO_LO,
+        WORD_FAULT_INFO_HI, WORD_FAULT_LOST, WORD_SAMPLE_DROPS: begin
           result.region = REGION_GLOBAL;
         end
         default: begin
@@ -109,6 +115,16 @@ package gx_csr_pkg;
       result.host = address[6:4];
       if (32'(address[6:4]) < hosts) begin
         result.region = REGION_HOST_STATUS;
+      end
+    end else if (address[15:8] == 8'h03 && !address[7] && address[3:2] == 2'b00) begin
+      result.host = address[6:4];
+      if (32'(address[6:4]) < hosts) begin
+        result.region = REGION_HOST_POLICY;
+      end
+    end else if (address[15:9] == 7'b0000010) begin
+      result.host = address[8:6];
+      if (32'(address[8:6]) < hosts) begin
+        result.region = REGION_HIST;
       end
     end else if (address[15:11] == 5'b00010) begin
       // Extent k sits at words 0x10 + 4k, so k is {address[7], address[5:4]}

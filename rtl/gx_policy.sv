@@ -30,11 +30,30 @@ module gx_policy
     input  logic      mdone_valid,
     input  gx_mdone_t mdone,
 
+    // Hot candidates
+    output logic cand_read_valid,
+    output logic [GX_HOST_W-1:0] cand_read_host,
+    output logic [5:0] cand_read_index,
+    input logic cand_data_valid,
+    input logic [GX_HOST_W-1:0] cand_data_host,
+    input logic [5:0] cand_data_index,
+    input gx_hot_entry_t cand_data,
+    output logic forget_valid,
+    output logic [GX_HOST_W-1:0] forget_host,
+    output logic [GX_POOL_PAGE_W-1:0] forget_page,
+    input logic [CFG.hosts-1:0][GX_HIST_BINS-1:0][GX_HIST_W-1:0] hist,
+
+    // Cold candidates
+    input  logic           [CFG.hosts-1:0] cold_valid,
+    input  gx_cold_entry_t [CFG.hosts-1:0] cold_head,
+    output logic           [CFG.hosts-1:0] cold_take,
+
     // Per-host status
     output logic [GX_COUNT_W-1:0] host_near_occupancy[CFG.hosts],
     output logic [GX_COUNT_W-1:0] host_reservation[CFG.hosts],
     output logic [GX_COUNT_W-1:0] host_cap[CFG.hosts],
-    output logic [15:0] host_budget_left[CFG.hosts]
+    output logic [15:0] host_budget_left[CFG.hosts],
+    output logic [4:0] host_threshold[CFG.hosts]
 );
 
   // Sizes
@@ -47,13 +66,11 @@ module gx_policy
   localparam int unsigned PENDING_W = $clog2(SLOTS + 1);
   localparam int unsigned SUM_W = GX_COUNT_W + GX_HOST_W;
   localparam int unsigned COMPARE_W = SUM_W + 1;
-  localparam int unsigned PAIRS = GX_MAX_HOSTS / 2;
-  localparam int unsigned QUADS = GX_MAX_HOSTS / 4;
 
   // Cycles from a change of occupancy, moves in flight or reservations until
-  // the partial sums read by the select stage are current: the occupied sum,
-  // the shortfall and two adder levels.
-  localparam int unsigned SETTLE = 4;
+  // the sums read by the select stage are current: the occupied sum, the
+  // shortfall, two adder levels and the total.
+  localparam int unsigned SETTLE = 5;
   localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
 
   typedef enum logic [3:0] {
@@ -152,22 +169,35 @@ module gx_policy
   logic [PENDING_W-1:0] pending_far[HOSTS];
   logic [GX_COUNT_W-1:0] reservation[HOSTS];
   logic [GX_COUNT_W-1:0] cap[HOSTS];
-  logic [15:0] budget[HOSTS];
   logic [15:0] budget_left[HOSTS];
   logic [GX_COUNT_W:0] occupied[HOSTS];
   logic [GX_COUNT_W-1:0] shortfall[GX_MAX_HOSTS];
-  logic [SUM_W-1:0] shortfall_pair[PAIRS];
-  logic [SUM_W-1:0] shortfall_quad[QUADS];
-  logic [SUM_W-1:0] reservation_pair[PAIRS];
-  logic [SUM_W-1:0] reservation_quad[QUADS];
+  logic [SUM_W-1:0] shortfall_sum;
   logic [SUM_W-1:0] reservation_total;
-  logic [GX_COUNT_W-1:0] reservation_padded[GX_MAX_HOSTS];
-  logic [HOSTS-1:0] issue_here;
-  logic [HOSTS-1:0] done_here;
-  logic [HOSTS-1:0] quota_here;
+  logic [GX_COUNT_W-1:0] headroom[HOSTS];
+  logic quota_valid;
+  logic spend_valid;
+
+  // Requests from the command path and the automatic path
+  logic command_issue;
+  logic command_quiet;
+  logic select_ready;
+  logic issue_possible;
+  logic issue_allowed;
+  logic auto_valid;
+  gx_mreq_t auto_request;
+  logic auto_budget;
+  logic auto_change;
+  logic insert_valid;
+  logic [GX_POOL_PAGE_W-1:0] insert_page;
+  logic [GX_HOST_W-1:0] insert_host;
+  gx_tier_e insert_tier;
+  logic [SLOT_INDEX_W-1:0] insert_index;
+  logic [SLOT_INDEX_W-1:0] open_index;
 
   // Migrations in flight
   logic [SLOTS-1:0] flight_valid;
+  logic [SLOTS-1:0] flight_auto;
   logic [GX_POOL_PAGE_W-1:0] flight_page[SLOTS];
   logic [GX_HOST_W-1:0] flight_host[SLOTS];
   gx_tier_e flight_tier[SLOTS];
@@ -187,6 +217,7 @@ module gx_policy
   logic [GX_HOST_W-1:0] done_host;
   logic [HOST_INDEX_W-1:0] done_host_index;
   gx_tier_e done_tier;
+  logic done_auto;
   logic done_committed;
   logic done_failed_pin;
 
@@ -264,8 +295,12 @@ module gx_policy
     target_index = target_host[HOST_INDEX_W-1:0];
   end
 
+  // An automatic request still waiting for the migration engine holds the
+  // port, so a command decides only once it has gone.
+  assign select_ready = settle == '0 && !mreq_valid;
+
   always_ff @(posedge clk) begin
-    if (state == STATE_SELECT && settle == '0) begin
+    if (state == STATE_SELECT && select_ready) begin
       if (target_invalid) begin
         target_occupancy <= '0;
         target_occupied <= '0;
@@ -283,7 +318,7 @@ module gx_policy
         target_shortfall <= shortfall[target_host];
         other_reservations <= reservation_total - SUM_W'(reservation[target_index]);
       end
-      shortfall_total <= shortfall_quad[0] + shortfall_quad[1];
+      shortfall_total <= shortfall_sum;
     end
   end
 
@@ -374,8 +409,6 @@ module gx_policy
       state <= STATE_IDLE;
       command <= '0;
       reply_status <= GX_CMD_DONE;
-      mreq_valid <= 1'b0;
-      mreq <= '0;
     end else begin
       case (state)
         STATE_IDLE: begin
@@ -391,24 +424,16 @@ module gx_policy
           state <= STATE_SELECT;
         end
         STATE_SELECT: begin
-          if (settle == '0) begin
+          if (select_ready) begin
             state <= STATE_DECIDE;
           end
         end
         STATE_DECIDE: begin
           state <= decide_next;
           reply_status <= decide_status;
-          if (decide_issue) begin
-            mreq_valid <= 1'b1;
-            mreq.reason <= (command.op == GX_CMD_PIN) ? GX_MREQ_PIN : GX_MREQ_DEMOTE;
-            mreq.host <= owner;
-            mreq.page <= command.page;
-            mreq.dst_tier <= issue_tier;
-          end
         end
         STATE_ISSUE: begin
           if (mreq_ready) begin
-            mreq_valid <= 1'b0;
             state <= STATE_IDLE;
           end
         end
@@ -429,12 +454,102 @@ module gx_policy
     end
   end
 
+  // Drive the migration request
+  // Software commands go first: the automatic path issues only while no
+  // command is being decided or queued. A command waiting for a migration to
+  // end holds back only the commands behind it.
+  assign command_issue = state == STATE_DECIDE && decide_issue;
+  assign command_quiet = ((state == STATE_IDLE || state == STATE_REPLY) && !cmd_valid) ||
+      state == STATE_WAIT;
+  assign issue_possible = regs.enable && !fatal && !(&flight_valid);
+  assign issue_allowed = issue_possible && command_quiet && !mreq_valid && settle == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mreq_valid <= 1'b0;
+      mreq <= '0;
+    end else if (command_issue) begin
+      mreq_valid <= 1'b1;
+      mreq.reason <= (command.op == GX_CMD_PIN) ? GX_MREQ_PIN : GX_MREQ_DEMOTE;
+      mreq.host <= owner;
+      mreq.page <= command.page;
+      mreq.dst_tier <= issue_tier;
+    end else if (auto_valid) begin
+      mreq_valid <= 1'b1;
+      mreq <= auto_request;
+    end else if (mreq_ready) begin
+      mreq_valid <= 1'b0;
+    end
+  end
+
+  // Pages entering the flight table
+  assign insert_valid = command_issue || auto_valid;
+  assign insert_page  = command_issue ? command.page : auto_request.page;
+  assign insert_host  = command_issue ? owner : auto_request.host;
+  assign insert_tier  = command_issue ? issue_tier : auto_request.dst_tier;
+  assign insert_index = command_issue ? flight_free_index : open_index;
+
+  // The open slot trails the flight table by one cycle, which the settle time
+  // after every insertion and every migration end covers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_index <= '0;
+    end else begin
+      open_index <= slot_encode(~flight_valid);
+    end
+  end
+
+  // Automatic promotion and demotion
+  assign auto_change = (state == STATE_DECIDE && (decide_issue || decide_quota)) || done_valid ||
+      init_start || auto_valid || epoch_advance;
+
+  gx_policy_auto #(
+      .CFG(CFG)
+  ) u_auto (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs(regs),
+      .epoch_advance(epoch_advance),
+      .init_start(init_start),
+      .occupancy(occupancy),
+      .reservation(reservation),
+      .cap(cap),
+      .headroom(headroom),
+      .pending_near(pending_near),
+      .pending_far(pending_far),
+      .budget_left(budget_left),
+      .change(auto_change),
+      .pin_valid(pin_valid),
+      .pin_page(pin_page),
+      .flight_valid(flight_valid),
+      .flight_page(flight_page),
+      .insert_valid(insert_valid),
+      .insert_page(insert_page),
+      .issue_possible(issue_possible),
+      .issue_allowed(issue_allowed),
+      .issue_valid(auto_valid),
+      .issue(auto_request),
+      .issue_budget(auto_budget),
+      .cand_read_valid(cand_read_valid),
+      .cand_read_host(cand_read_host),
+      .cand_read_index(cand_read_index),
+      .cand_data_valid(cand_data_valid),
+      .cand_data_host(cand_data_host),
+      .cand_data_index(cand_data_index),
+      .cand_data(cand_data),
+      .hist(hist),
+      .cold_valid(cold_valid),
+      .cold_head(cold_head),
+      .cold_take(cold_take),
+      .host_threshold(host_threshold)
+  );
+
   // Hold back decisions until the sums settle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settle <= '0;
     end else if ((state == STATE_DECIDE && (decide_issue || decide_quota)) || done_valid ||
-                 init_start) begin
+                 init_start || auto_valid) begin
       settle <= SETTLE_W'(SETTLE);
     end else if (settle != '0) begin
       settle <= settle - SETTLE_W'(1);
@@ -462,9 +577,15 @@ module gx_policy
   assign done_host = flight_host[done_index];
   assign done_host_index = done_host[HOST_INDEX_W-1:0];
   assign done_tier = flight_tier[done_index];
+  assign done_auto = flight_auto[done_index];
   assign done_committed = done.status == GX_MDONE_COMMITTED;
-  assign done_failed_pin = flight_op[done_index] == GX_CMD_PIN &&
+  assign done_failed_pin = !done_auto && flight_op[done_index] == GX_CMD_PIN &&
       (done.status == GX_MDONE_ABORTED || done.status == GX_MDONE_REFUSED);
+
+  // Forget a promoted page, whatever the outcome
+  assign forget_valid = done_valid && done.reason == GX_MREQ_PROMOTE;
+  assign forget_host = done.host;
+  assign forget_page = done.page;
 
   // Flight table
   always_ff @(posedge clk or negedge rst_n) begin
@@ -474,20 +595,23 @@ module gx_policy
       if (done_valid) begin
         flight_valid[done_index] <= 1'b0;
       end
-      if (state == STATE_DECIDE && decide_issue) begin
-        flight_valid[flight_free_index] <= 1'b1;
+      if (insert_valid) begin
+        flight_valid[insert_index] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state == STATE_DECIDE && decide_issue) begin
-      flight_page[flight_free_index] <= command.page;
-      flight_host[flight_free_index] <= owner;
-      flight_tier[flight_free_index] <= issue_tier;
-      flight_op[flight_free_index]   <= command.op;
-      flight_id[flight_free_index]   <= command.id;
-      flight_pin[flight_free_index]  <= pin_free_index;
+    if (insert_valid) begin
+      flight_page[insert_index] <= insert_page;
+      flight_host[insert_index] <= insert_host;
+      flight_tier[insert_index] <= insert_tier;
+      flight_auto[insert_index] <= !command_issue;
+    end
+    if (command_issue) begin
+      flight_op[flight_free_index]  <= command.op;
+      flight_id[flight_free_index]  <= command.id;
+      flight_pin[flight_free_index] <= pin_free_index;
     end
   end
 
@@ -524,7 +648,7 @@ module gx_policy
       cpl_valid <= 1'b0;
       cpl <= '0;
     end else begin
-      cpl_valid <= done_valid || reply_fire;
+      cpl_valid <= (done_valid && !done_auto) || reply_fire;
       if (done_valid) begin
         cpl.op <= flight_op[done_index];
         cpl.id <= flight_id[done_index];
@@ -537,112 +661,44 @@ module gx_policy
     end
   end
 
-  // Per-host counters
-  always_comb begin
-    for (int host = 0; host < HOSTS; host++) begin
-      issue_here[host] = state == STATE_DECIDE && decide_issue && owner == GX_HOST_W'(host);
-      done_here[host]  = done_valid && done_host == GX_HOST_W'(host);
-      quota_here[host] = state == STATE_DECIDE && decide_quota && command.host == GX_HOST_W'(host);
-    end
-  end
+  // Per-host accounting
+  assign quota_valid = state == STATE_DECIDE && decide_quota;
+  assign spend_valid = auto_valid && auto_budget;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int host = 0; host < HOSTS; host++) begin
-        occupancy[host] <= '0;
-        pending_near[host] <= '0;
-        pending_far[host] <= '0;
-        reservation[host] <= '0;
-        cap[host] <= '0;
-        budget[host] <= '0;
-        budget_left[host] <= '0;
-      end
-    end else begin
-      for (int host = 0; host < HOSTS; host++) begin
-        // Count requests in flight per direction
-        pending_near[host] <= pending_near[host] +
-            PENDING_W'(issue_here[host] && issue_tier == GX_TIER_NEAR) -
-            PENDING_W'(done_here[host] && done_tier == GX_TIER_NEAR);
-        pending_far[host] <= pending_far[host] +
-            PENDING_W'(issue_here[host] && issue_tier == GX_TIER_FAR) -
-            PENDING_W'(done_here[host] && done_tier == GX_TIER_FAR);
-
-        // Move occupancy on commits
-        // A commit to far at zero occupancy can only follow a pool range change
-        // by software, so the count stays at zero instead of wrapping.
-        if (init_start) begin
-          occupancy[host] <= '0;
-        end else if (done_here[host] && done_committed) begin
-          if (done_tier == GX_TIER_NEAR) begin
-            occupancy[host] <= occupancy[host] + GX_COUNT_W'(1);
-          end else if (occupancy[host] != '0) begin
-            occupancy[host] <= occupancy[host] - GX_COUNT_W'(1);
-          end
-        end
-
-        // Apply a quota
-        if (quota_here[host]) begin
-          reservation[host] <= command.reserve;
-          cap[host] <= command.cap;
-          budget[host] <= command.budget;
-          budget_left[host] <= command.budget;
-        end else if (epoch_advance) begin
-          budget_left[host] <= budget[host];
-        end
-      end
-    end
-  end
-
-  // Shortfall sums
-  always_comb begin
-    for (int host = 0; host < GX_MAX_HOSTS; host++) begin
-      reservation_padded[host] = '0;
-    end
-    for (int host = 0; host < HOSTS; host++) begin
-      reservation_padded[host] = reservation[host];
-    end
-  end
-
-  // Every stage is registered. Reservations not yet covered by occupancy or
-  // by moves to near in flight are held back from the other hosts.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int host = 0; host < HOSTS; host++) begin
-        occupied[host] <= '0;
-      end
-      for (int host = 0; host < GX_MAX_HOSTS; host++) begin
-        shortfall[host] <= '0;
-      end
-      for (int pair = 0; pair < PAIRS; pair++) begin
-        shortfall_pair[pair]   <= '0;
-        reservation_pair[pair] <= '0;
-      end
-      for (int quad = 0; quad < QUADS; quad++) begin
-        shortfall_quad[quad]   <= '0;
-        reservation_quad[quad] <= '0;
-      end
-      reservation_total <= '0;
-    end else begin
-      for (int host = 0; host < HOSTS; host++) begin
-        occupied[host] <= (GX_COUNT_W + 1)'(occupancy[host]) + (GX_COUNT_W + 1)'(pending_near[host]);
-        if ((GX_COUNT_W + 1)'(reservation[host]) > occupied[host]) begin
-          shortfall[host] <= GX_COUNT_W'((GX_COUNT_W + 1)'(reservation[host]) - occupied[host]);
-        end else begin
-          shortfall[host] <= '0;
-        end
-      end
-      for (int pair = 0; pair < PAIRS; pair++) begin
-        shortfall_pair[pair] <= SUM_W'(shortfall[2*pair]) + SUM_W'(shortfall[2*pair+1]);
-        reservation_pair[pair] <= SUM_W'(reservation_padded[2*pair]) +
-            SUM_W'(reservation_padded[2*pair+1]);
-      end
-      for (int quad = 0; quad < QUADS; quad++) begin
-        shortfall_quad[quad]   <= shortfall_pair[2*quad] + shortfall_pair[2*quad+1];
-        reservation_quad[quad] <= reservation_pair[2*quad] + reservation_pair[2*quad+1];
-      end
-      reservation_total <= reservation_quad[0] + reservation_quad[1];
-    end
-  end
+  gx_policy_quota #(
+      .CFG(CFG)
+  ) u_quota (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_start(init_start),
+      .epoch_advance(epoch_advance),
+      .free_near(free_near),
+      .issue_valid(insert_valid),
+      .issue_host(insert_host),
+      .issue_tier(insert_tier),
+      .done_valid(done_valid),
+      .done_host(done_host),
+      .done_tier(done_tier),
+      .done_committed(done_committed),
+      .quota_valid(quota_valid),
+      .quota_host(command.host),
+      .quota_reserve(command.reserve),
+      .quota_cap(command.cap),
+      .quota_budget(command.budget),
+      .spend_valid(spend_valid),
+      .spend_host(auto_request.host),
+      .occupancy(occupancy),
+      .pending_near(pending_near),
+      .pending_far(pending_far),
+      .reservation(reservation),
+      .cap(cap),
+      .budget_left(budget_left),
+      .occupied(occupied),
+      .shortfall(shortfall),
+      .shortfall_sum(shortfall_sum),
+      .reservation_total(reservation_total),
+      .headroom(headroom)
+  );
 
   // Status
   always_comb begin
@@ -681,8 +737,12 @@ module gx_policy
   a_done_echo :
   assert property (@(posedge clk) disable iff (!rst_n)
     done_valid |-> done.host == done_host && done.page == flight_page[done_index] &&
-        done.dst_tier == done_tier &&
-        (done.reason == GX_MREQ_PIN) == (flight_op[done_index] == GX_CMD_PIN));
+        done.dst_tier == done_tier && (done_auto ? done.reason != GX_MREQ_PIN :
+        (done.reason == GX_MREQ_PIN) == (flight_op[done_index] == GX_CMD_PIN)));
+
+  a_done_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && done.reason == GX_MREQ_PROMOTE |-> done_auto);
 
   a_done_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -697,6 +757,21 @@ module gx_policy
   a_issue_has_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
     state == STATE_DECIDE && decide_issue |-> !flight_valid[flight_free_index]);
+
+  a_insert_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    insert_valid |-> !flight_valid[insert_index]);
+
+  // One request source per cycle, and none over a waiting request
+  a_one_issuer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(command_issue && auto_valid));
+
+  a_issue_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n) insert_valid |-> !mreq_valid);
+
+  a_forget_promotion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    forget_valid |-> done_auto && done_tier == GX_TIER_NEAR);
 
   a_issue_pin_slot :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -43,6 +43,10 @@ module gx_control_tb;
   localparam logic [15:0] FAULT_INFO_LO = 16'h00A4;
   localparam logic [15:0] FAULT_INFO_HI = 16'h00A8;
   localparam logic [15:0] FAULT_LOST = 16'h00AC;
+  localparam logic [15:0] POLICY_CTRL = 16'h0078;
+  localparam logic [15:0] SAMPLE_DROPS = 16'h00B0;
+  localparam logic [15:0] HOST_THRESHOLD = 16'h0300;
+  localparam logic [15:0] HIST = 16'h0400;
 
   // Field values
   localparam logic [31:0] INT_FAULT = 32'h01;
@@ -144,12 +148,33 @@ module gx_control_tb;
   logic mdone_valid;
   gx_mdone_t mdone;
 
+  // Tracker and scanner stand-ins
+  logic cand_read_valid;
+  logic [GX_HOST_W-1:0] cand_read_host;
+  logic [5:0] cand_read_index;
+  logic cand_data_valid;
+  logic [GX_HOST_W-1:0] cand_data_host;
+  logic [5:0] cand_data_index;
+  gx_hot_entry_t cand_data;
+  logic forget_valid;
+  logic [GX_HOST_W-1:0] forget_host;
+  logic [GX_POOL_PAGE_W-1:0] forget_page;
+  logic [CFG.hosts-1:0][GX_HIST_BINS-1:0][GX_HIST_W-1:0] hist;
+  logic [2:0] sample_drops;
+  logic [CFG.hosts-1:0] cold_valid;
+  gx_cold_entry_t [CFG.hosts-1:0] cold_head;
+  logic [CFG.hosts-1:0] cold_take;
+  logic [4:0] host_threshold[CFG.hosts];
+
   // Small build, used for its address decode
   logic small_cmd_valid;
   gx_cmd_t small_cmd;
   logic small_init_start;
   logic [GX_COUNT_W-1:0] small_status[SMALL.hosts];
   logic [15:0] small_budget[SMALL.hosts];
+  logic [4:0] small_threshold[SMALL.hosts];
+  logic [SMALL.hosts-1:0][GX_HIST_BINS-1:0][GX_HIST_W-1:0] small_hist;
+  logic [2:0] small_drops;
 
   gx_csr #(
       .CFG(CFG),
@@ -188,7 +213,40 @@ module gx_control_tb;
       .host_near_occupancy(host_near_occupancy),
       .host_reservation(host_reservation),
       .host_cap(host_cap),
-      .host_budget_left(host_budget_left)
+      .host_budget_left(host_budget_left),
+      .host_threshold(host_threshold),
+      .hist(hist),
+      .sample_drops(sample_drops)
+  );
+
+  gx_control_tracker #(
+      .CFG(CFG)
+  ) u_tracker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .epoch_advance(epoch_advance),
+      .cand_read_valid(cand_read_valid),
+      .cand_read_host(cand_read_host),
+      .cand_read_index(cand_read_index),
+      .cand_data_valid(cand_data_valid),
+      .cand_data_host(cand_data_host),
+      .cand_data_index(cand_data_index),
+      .cand_data(cand_data),
+      .forget_valid(forget_valid),
+      .forget_host(forget_host),
+      .forget_page(forget_page),
+      .hist(hist),
+      .sample_drops(sample_drops)
+  );
+
+  gx_control_scanner #(
+      .CFG(CFG)
+  ) u_scanner (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cold_valid(cold_valid),
+      .cold_head(cold_head),
+      .cold_take(cold_take)
   );
 
   gx_policy #(
@@ -211,23 +269,43 @@ module gx_control_tb;
       .mreq(mreq),
       .mdone_valid(mdone_valid),
       .mdone(mdone),
+      .cand_read_valid(cand_read_valid),
+      .cand_read_host(cand_read_host),
+      .cand_read_index(cand_read_index),
+      .cand_data_valid(cand_data_valid),
+      .cand_data_host(cand_data_host),
+      .cand_data_index(cand_data_index),
+      .cand_data(cand_data),
+      .forget_valid(forget_valid),
+      .forget_host(forget_host),
+      .forget_page(forget_page),
+      .hist(hist),
+      .cold_valid(cold_valid),
+      .cold_head(cold_head),
+      .cold_take(cold_take),
       .host_near_occupancy(host_near_occupancy),
       .host_reservation(host_reservation),
       .host_cap(host_cap),
-      .host_budget_left(host_budget_left)
+      .host_budget_left(host_budget_left),
+      .host_threshold(host_threshold)
   );
 
   always_comb begin
     for (int host = 0; host < SMALL.hosts; host++) begin
       small_status[host] = '0;
       small_budget[host] = '0;
+      small_threshold[host] = 5'(host + 3);
+      for (int bin = 0; bin < GX_HIST_BINS; bin++) begin
+        small_hist[host][bin] = 16'(256 * host + bin);
+      end
     end
   end
 
   gx_csr #(
       .CFG(SMALL),
       .N_FAULT(1),
-      .N_FATAL(1)
+      .N_FATAL(1),
+      .DROPS_W(8)
   ) u_csr_small (
       .clk(clk),
       .rst_n(rst_n),
@@ -261,7 +339,10 @@ module gx_control_tb;
       .host_near_occupancy(small_status),
       .host_reservation(small_status),
       .host_cap(small_status),
-      .host_budget_left(small_budget)
+      .host_budget_left(small_budget),
+      .host_threshold(small_threshold),
+      .hist(small_hist),
+      .sample_drops(small_drops)
   );
 
   // Checks and progress
@@ -436,6 +517,7 @@ module gx_control_tb;
     add_register(16'h006C, "CREDIT_TIMEOUT", ACCESS_RW, 32'h0, 32'hFFFF_FFFF);
     add_register(16'h0070, "SCAN_INTERVAL", ACCESS_RW, 32'h0, 32'hFFFF);
     add_register(16'h0074, "SAMPLE_LOG2", ACCESS_RW, 32'h0, 32'hF);
+    add_register(16'h0078, "POLICY_CTRL", ACCESS_RW, 32'h0, 32'h3);
     add_register(16'h0080, "CMD_PAGE", ACCESS_RW, 32'h0, 32'h1FFF_FFFF);
     add_register(16'h0084, "CMD_TARGET", ACCESS_RW, 32'h0, 32'h107);
     add_register(16'h0088, "CMD_RESERVE", ACCESS_RW, 32'h0, 32'h3FFF_FFFF);
@@ -448,6 +530,7 @@ module gx_control_tb;
     add_register(16'h00A4, "FAULT_INFO_LO", ACCESS_RO, 32'h0, '0);
     add_register(16'h00A8, "FAULT_INFO_HI", ACCESS_SPECIAL, 32'h0, '0);
     add_register(16'h00AC, "FAULT_LOST", ACCESS_SPECIAL, 32'h0, '0);
+    add_register(16'h00B0, "SAMPLE_DROPS", ACCESS_SPECIAL, 32'h0, '0);
     for (int host = 0; host < 8; host++) begin
       logic [15:0] status_base;
       logic [15:0] config_base;
@@ -460,6 +543,12 @@ module gx_control_tb;
       add_register(status_base + 16'h8, $sformatf("HOST_CAP[%0d]", host), ACCESS_RO, 32'h0, '0);
       add_register(status_base + 16'hC, $sformatf("HOST_BUDGET_LEFT[%0d]", host), ACCESS_RO, 32'h0,
                    '0);
+      add_register(HOST_THRESHOLD + 16'(16 * host), $sformatf("HOST_THRESHOLD[%0d]", host),
+                   ACCESS_RO, 32'h10, '0);
+      for (int bin = 0; bin < GX_HIST_BINS; bin++) begin
+        add_register(HIST + 16'(64 * host + 4 * bin), $sformatf("HIST[%0d][%0d]", host, bin),
+                     ACCESS_RO, 32'h0, '0);
+      end
       add_register(config_base + 16'h00, $sformatf("HOST_POOL_BASE[%0d]", host), ACCESS_RW, 32'h0,
                    32'h1FFF_FFF0);
       add_register(config_base + 16'h04, $sformatf("HOST_POOL_PAGES[%0d]", host), ACCESS_RW, 32'h0,
@@ -884,6 +973,7 @@ module gx_control_tb;
     free_far = '0;
     dfq_count = '0;
     epoch_advance = 1'b0;
+    small_drops = 3'd0;
     stub_ready = 1'b1;
     stub_auto = 1'b0;
     stub_auto_status = GX_MDONE_IN_PLACE;
@@ -1039,15 +1129,20 @@ module gx_control_tb;
     holes = '{
         16'h0024,
         16'h003C,
-        16'h0078,
         16'h007C,
-        16'h00B0,
+        16'h00B4,
         16'h00FC,
         16'h0100,
         16'h01FC,
         16'h0280,
         16'h02F0,
-        16'h0300,
+        16'h0304,
+        16'h0308,
+        16'h037C,
+        16'h0380,
+        16'h03F0,
+        16'h0600,
+        16'h07FC,
         16'h0FFC,
         16'h1020,
         16'h103C,
@@ -1095,6 +1190,16 @@ module gx_control_tb;
     check(error, "small host 2 status is unmapped");
     apb_access(1'b0, 16'h11BC, '0, 4'h0, 1'b1, data, error);
     check(!error, "small host 1 extent 7 is mapped");
+    apb_access(1'b0, 16'h0310, '0, 4'h0, 1'b1, data, error);
+    check(!error && data == 32'd4, $sformatf("small HOST_THRESHOLD[1] reads %0d", data));
+    apb_access(1'b0, 16'h0320, '0, 4'h0, 1'b1, data, error);
+    check(error && data == '0, "small HOST_THRESHOLD[2] is unmapped");
+    apb_access(1'b0, 16'h047C, '0, 4'h0, 1'b1, data, error);
+    check(!error && data == 32'h10F, $sformatf("small HIST[1][15] reads 0x%0h", data));
+    apb_access(1'b0, 16'h0480, '0, 4'h0, 1'b1, data, error);
+    check(error && data == '0, "small HIST[2][0] is unmapped");
+    apb_access(1'b1, 16'h05FC, 32'h1, 4'hF, 1'b1, data, error);
+    check(error, "small HIST[7][15] write is unmapped");
   endtask
 
   task automatic test_status_inputs();
@@ -1113,6 +1218,142 @@ module gx_control_tb;
     free_near = '0;
     free_far = '0;
     dfq_count = '0;
+  endtask
+
+  task automatic test_policy_registers();
+    logic [31:0] data;
+    logic [31:0] expected;
+    longint unsigned model_drops;
+    $display("[%0d] test: POLICY_CTRL drives the policy enables", cycle);
+    write_register(POLICY_CTRL, 32'hFFFF_FFFE);
+    expect_register(POLICY_CTRL, 32'h2, "POLICY_CTRL keeps PROMOTE and SWAP");
+    check(!regs.promote_enable && regs.swap_enable, "SWAP alone reaches the units");
+    write_register(POLICY_CTRL, 32'h1);
+    check(regs.promote_enable && !regs.swap_enable, "PROMOTE alone reaches the units");
+    begin
+      logic [31:0] unused;
+      bit error;
+      apb_access(1'b1, POLICY_CTRL, 32'h2, 4'hE, 1'b0, unused, error);
+      check(!error, "POLICY_CTRL write without lane 0");
+      expect_register(POLICY_CTRL, 32'h1, "POLICY_CTRL ignores a write without lane 0");
+    end
+    write_register(POLICY_CTRL, 32'h0);
+
+    $display("[%0d] test: histogram window shows the tracker's finished epoch", cycle);
+    for (int host = 0; host < 8; host++) begin
+      for (int bin = 0; bin < GX_HIST_BINS; bin++) begin
+        u_tracker.counting[host][bin] = 16'($urandom);
+      end
+    end
+    expect_register(HIST + 16'h0104, 32'h0, "HIST before the advance");
+    @(negedge clk);
+    epoch_advance = 1'b1;
+    @(negedge clk);
+    epoch_advance = 1'b0;
+    repeat (32) @(posedge clk);
+    for (int step = 0; step < 24; step++) begin
+      int unsigned host;
+      int unsigned bin;
+      host = $urandom_range(0, 7);
+      bin = $urandom_range(0, 15);
+      expected = 32'(u_tracker.counting[host][bin]);
+      expect_register(HIST + 16'(64 * host + 4 * bin), expected, $sformatf(
+                      "HIST[%0d][%0d]", host, bin));
+    end
+    write_register(HIST + 16'h0104, 32'hFFFF_FFFF);
+    expect_register(HIST + 16'h0104, 32'(u_tracker.counting[4][1]), "HIST ignores writes");
+
+    // No hot candidates are valid, so every host finds bin 16 unless a bin is 0
+    for (int host = 0; host < 8; host++) begin
+      int unsigned first_zero;
+      first_zero = 16;
+      for (int bin = GX_HIST_BINS - 1; bin >= 0; bin--) begin
+        if (u_tracker.counting[host][bin] == '0) begin
+          first_zero = bin;
+        end
+      end
+      expect_register(HOST_THRESHOLD + 16'(16 * host), 32'(first_zero), $sformatf(
+                      "HOST_THRESHOLD[%0d] with no headroom", host));
+    end
+    write_register(HOST_THRESHOLD, 32'h3);
+    check(host_threshold[0] != 5'd3 || u_tracker.counting[0][3] == 0,
+          "HOST_THRESHOLD ignores writes");
+
+    $display("[%0d] test: SAMPLE_DROPS counts, clears on read and saturates", cycle);
+    model_drops = 0;
+    read_register(SAMPLE_DROPS, data);
+    fork
+      for (int step = 0; step < 300; step++) begin
+        @(negedge clk);
+        u_tracker.drops = 3'($urandom);
+        model_drops += longint'(u_tracker.drops);
+      end
+      repeat (20) begin
+        read_register(POLICY_CTRL, data);
+        write_register(POLICY_CTRL, 32'h0);
+      end
+    join
+    @(negedge clk);
+    u_tracker.drops = 3'd0;
+    expect_register(SAMPLE_DROPS, 32'(model_drops), "SAMPLE_DROPS total across other accesses");
+    expect_register(SAMPLE_DROPS, 32'h0, "SAMPLE_DROPS cleared by the read");
+
+    // Reads while drops arrive every cycle lose none of them
+    model_drops = 0;
+    fork
+      begin
+        for (int step = 0; step < 200; step++) begin
+          @(negedge clk);
+          u_tracker.drops = 3'($urandom_range(1, 7));
+          model_drops += longint'(u_tracker.drops);
+        end
+        @(negedge clk);
+        u_tracker.drops = 3'd0;
+      end
+      begin
+        longint unsigned sum;
+        sum = 0;
+        repeat (12) begin
+          read_register(SAMPLE_DROPS, data);
+          sum += longint'(data);
+          repeat (9) @(posedge clk);
+        end
+        wait (u_tracker.drops == 3'd0);
+        repeat (2) @(posedge clk);
+        read_register(SAMPLE_DROPS, data);
+        sum += longint'(data);
+        check(sum == model_drops, $sformatf(
+              "SAMPLE_DROPS reads sum to %0d, model %0d", sum, model_drops));
+      end
+    join
+
+    write_register(SAMPLE_DROPS, 32'h1234);
+    expect_register(SAMPLE_DROPS, 32'h0, "SAMPLE_DROPS ignores writes");
+
+    // Saturation at 2^32 - 1 is out of reach by counting, so the small
+    // build's instance has an 8-bit count that saturates at 255.
+    begin
+      bit error;
+      for (int step = 0; step < 40; step++) begin
+        @(negedge clk);
+        small_drops = 3'd7;
+      end
+      @(negedge clk);
+      small_drops = 3'd0;
+      apb_access(1'b0, SAMPLE_DROPS, '0, 4'h0, 1'b1, data, error);
+      check(!error && data == 32'd255, $sformatf("narrow SAMPLE_DROPS saturates at 255 (%0d)", data
+            ));
+      apb_access(1'b0, SAMPLE_DROPS, '0, 4'h0, 1'b1, data, error);
+      check(!error && data == 32'd0, "narrow SAMPLE_DROPS cleared after saturation");
+      for (int step = 0; step < 30; step++) begin
+        @(negedge clk);
+        small_drops = 3'd7;
+      end
+      @(negedge clk);
+      small_drops = 3'd0;
+      apb_access(1'b0, SAMPLE_DROPS, '0, 4'h0, 1'b1, data, error);
+      check(!error && data == 32'd210, $sformatf("narrow SAMPLE_DROPS counts 210 (%0d)", data));
+    end
   endtask
 
   task automatic test_fault_log();
@@ -1742,6 +1983,7 @@ module gx_control_tb;
     test_special_fields();
     test_unmapped();
     test_status_inputs();
+    test_policy_registers();
 
     // Start from a clean block for the behavior tests
     reset_with_access(1'b0, CLASS_SHARE, 32'h200, "second reset");

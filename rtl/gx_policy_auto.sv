@@ -1,0 +1,672 @@
+// Automatic promotion and demotion
+
+module gx_policy_auto
+  import gx_pkg::*;
+#(
+    parameter gx_cfg_t CFG = GX_CFG_LARGE
+) (
+    input logic clk,
+    input logic rst_n,
+    input gx_regs_t regs,
+    input logic epoch_advance,
+    input logic init_start,
+
+    // Accounting of the policy engine
+    input logic [GX_COUNT_W-1:0] occupancy[CFG.hosts],
+    input logic [GX_COUNT_W-1:0] reservation[CFG.hosts],
+    input logic [GX_COUNT_W-1:0] cap[CFG.hosts],
+    input logic [GX_COUNT_W-1:0] headroom[CFG.hosts],
+    input logic [$clog2(CFG.slots+1)-1:0] pending_near[CFG.hosts],
+    input logic [$clog2(CFG.slots+1)-1:0] pending_far[CFG.hosts],
+    input logic [15:0] budget_left[CFG.hosts],
+    input logic change,
+
+    // Pins and migrations in flight, and pages entering the flight table
+    input logic [CFG.pin_entries-1:0] pin_valid,
+    input logic [GX_POOL_PAGE_W-1:0] pin_page[CFG.pin_entries],
+    input logic [CFG.slots-1:0] flight_valid,
+    input logic [GX_POOL_PAGE_W-1:0] flight_page[CFG.slots],
+    input logic insert_valid,
+    input logic [GX_POOL_PAGE_W-1:0] insert_page,
+
+    // Migration requests, taken by the policy engine in the same cycle
+    input  logic     issue_possible,
+    input  logic     issue_allowed,
+    output logic     issue_valid,
+    output gx_mreq_t issue,
+    output logic     issue_budget,
+
+    // Hot candidates
+    output logic cand_read_valid,
+    output logic [GX_HOST_W-1:0] cand_read_host,
+    output logic [5:0] cand_read_index,
+    input logic cand_data_valid,
+    input logic [GX_HOST_W-1:0] cand_data_host,
+    input logic [5:0] cand_data_index,
+    input gx_hot_entry_t cand_data,
+    input logic [CFG.hosts-1:0][GX_HIST_BINS-1:0][GX_HIST_W-1:0] hist,
+
+    // Cold candidates
+    input  logic           [CFG.hosts-1:0] cold_valid,
+    input  gx_cold_entry_t [CFG.hosts-1:0] cold_head,
+    output logic           [CFG.hosts-1:0] cold_take,
+
+    // Status
+    output logic [4:0] host_threshold[CFG.hosts]
+);
+
+  // Sizes
+  localparam int unsigned HOSTS = CFG.hosts;
+  localparam int unsigned SLOTS = CFG.slots;
+  localparam int unsigned PINS = CFG.pin_entries;
+  localparam int unsigned CANDIDATES = CFG.candidates;
+  localparam int unsigned HOST_INDEX_W = gx_log2(HOSTS);
+  localparam int unsigned PENDING_W = $clog2(SLOTS + 1);
+  localparam int unsigned MOVES_W = PENDING_W + 1;
+  localparam int unsigned MARGIN_W = GX_COUNT_W + 1;
+  localparam int unsigned BIN_W = 5;
+  localparam int unsigned ROOM_W = GX_HIST_W + 1;
+  localparam int unsigned PERIOD_LOG2_MAX = 26;
+  localparam int unsigned PERIOD_LOG2_MIN = 12;
+  localparam int unsigned FLOOR_SHIFT = 4;
+
+  // The elapsed time saturates past 2^(P+16) cycles, where no estimate
+  // qualifies at any threshold.
+  localparam int unsigned ELAPSED_W = PERIOD_LOG2_MAX + GX_SKETCH_W + 1;
+  localparam int unsigned SCALED_W = ELAPSED_W + GX_HIST_BINS - 1;
+  localparam int unsigned NEED_W = GX_SKETCH_W + 1;
+  localparam logic [HOST_INDEX_W-1:0] LAST_HOST = HOST_INDEX_W'(HOSTS - 1);
+  localparam logic [5:0] LAST_CANDIDATE = 6'(CANDIDATES - 1);
+  localparam logic [BIN_W-1:0] NO_THRESHOLD = BIN_W'(GX_HIST_BINS);
+
+  // The tracker shows the finished histograms a few cycles after the advance,
+  // once its sketch pipelines have turned over, so the threshold scan starts
+  // this many cycles after it. An assertion checks that the histograms hold
+  // still from then on.
+  localparam int unsigned HIST_LAG = 16;
+  localparam int unsigned LAG_W = $clog2(HIST_LAG + 1);
+
+  // Cycles from a change of the policy engine's counters until the host
+  // flags and the headroom read here are current: counter, occupied sum,
+  // shortfall, two adder levels, shortfall total, free margin, per-host pool
+  // margin and headroom.
+  localparam int unsigned SETTLE = 8;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
+
+  typedef enum logic [1:0] {
+    KIND_HOT,
+    KIND_CAP,
+    KIND_SWAP
+  } kind_e;
+
+  // Lowest bin whose count fits, or 16
+  function automatic logic [BIN_W-1:0] first_fit(logic [GX_HIST_BINS-1:0] fitting);
+    logic [BIN_W-1:0] bin;
+    bin = NO_THRESHOLD;
+    for (int index = GX_HIST_BINS - 1; index >= 0; index--) begin
+      if (fitting[index]) begin
+        bin = BIN_W'(index);
+      end
+    end
+    return bin;
+  endfunction
+
+  function automatic logic [ROOM_W-1:0] room_limit(logic [GX_COUNT_W-1:0] value);
+    return (value > GX_COUNT_W'({ROOM_W{1'b1}})) ? '1 : ROOM_W'(value);
+  endfunction
+
+  // Host flags
+  logic [HOSTS-1:0] over_cap;
+  logic [HOSTS-1:0] above_reserve;
+  logic [HOSTS-1:0] at_cap;
+  logic [HOSTS-1:0] budget_one;
+  logic [HOSTS-1:0] budget_two;
+  logic [HOSTS-1:0] slot_room;
+  logic [SETTLE_W-1:0] settle;
+  logic settled;
+
+  // Epoch timer
+  logic [4:0] period_log2;
+  logic [SCALED_W-1:0] fraction_mask;
+  logic [ELAPSED_W-1:0] elapsed;
+  logic [ELAPSED_W-1:0] elapsed_floor;
+  logic [ELAPSED_W-1:0] scaled_floor;
+
+  // Thresholds
+  logic [BIN_W-1:0] threshold[HOSTS];
+  logic [LAG_W-1:0] hist_wait;
+  logic threshold_run;
+  logic [HOST_INDEX_W-1:0] threshold_host;
+  logic row_valid;
+  logic [HOST_INDEX_W-1:0] row_host;
+  logic [GX_HIST_BINS-1:0][GX_HIST_W-1:0] row;
+  logic [ROOM_W-1:0] row_room;
+  logic fits_valid;
+  logic [HOST_INDEX_W-1:0] fits_host;
+  logic [GX_HIST_BINS-1:0] fits;
+  logic threshold_busy;
+
+  // Walk and takes
+  logic [HOST_INDEX_W-1:0] walk_host;
+  logic [5:0] walk_index;
+  logic walk_go;
+  logic take_busy;
+  logic [HOSTS-1:0] cap_request;
+  logic [HOST_INDEX_W-1:0] cap_host;
+  logic cap_any;
+  logic cap_go;
+  logic swap_go;
+  logic [HOSTS-1:0] swap_needed;
+  logic take_go;
+  logic [HOST_INDEX_W-1:0] take_host;
+  logic swap_pending;
+  logic [HOST_INDEX_W-1:0] swap_host;
+  logic [BIN_W-1:0] read_threshold;
+
+  // Stage 1: read issued, scaled elapsed time
+  logic s1_valid;
+  kind_e s1_kind;
+  logic [HOST_INDEX_W-1:0] s1_host;
+  logic [5:0] s1_index;
+  logic [GX_POOL_PAGE_W-1:0] s1_page;
+  logic [SCALED_W-1:0] s1_scaled;
+  logic s1_unreachable;
+
+  // Stage 2: candidate data, compares
+  logic s2_valid;
+  kind_e s2_kind;
+  logic [HOST_INDEX_W-1:0] s2_host;
+  logic [5:0] s2_index;
+  logic [GX_POOL_PAGE_W-1:0] s2_take_page;
+  logic [NEED_W-1:0] s2_need;
+  logic s2_round_up;
+  logic [GX_POOL_PAGE_W-1:0] s2_page;
+  logic s2_qualifies;
+  logic [NEED_W-1:0] need;
+  logic round_up;
+
+  // Stage 3: match vectors
+  logic s3_valid;
+  kind_e s3_kind;
+  logic [HOST_INDEX_W-1:0] s3_host;
+  logic [GX_POOL_PAGE_W-1:0] s3_page;
+  logic s3_qualifies;
+  logic s3_inserted;
+  logic [PINS-1:0] s3_pin_match;
+  logic [SLOTS-1:0] s3_flight_match;
+  logic s3_blocked;
+
+  // Stage 4: decision on a hot candidate
+  logic s4_valid;
+  logic [HOST_INDEX_W-1:0] s4_host;
+  logic [GX_POOL_PAGE_W-1:0] s4_page;
+  logic s4_qualifies;
+  logic s4_blocked;
+  logic hot_ready;
+  logic promote_go;
+  logic swap_start;
+
+  // Taken cold candidate waiting for its demotion
+  logic hold_valid;
+  kind_e hold_kind;
+  logic [HOST_INDEX_W-1:0] hold_host;
+  logic [GX_POOL_PAGE_W-1:0] hold_page;
+  logic hold_blocked;
+  logic hold_needed;
+  logic hold_go;
+  logic hold_drop;
+
+  // Flag each host's position against its quota
+  // A host's moves to far in flight count as done here, so that one over its
+  // cap is not demoted twice for one frame and a swap is not repeated while
+  // its demotion runs.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      over_cap <= '0;
+      above_reserve <= '0;
+      at_cap <= '0;
+      budget_one <= '0;
+      budget_two <= '0;
+      slot_room <= '0;
+    end else begin
+      for (int host = 0; host < HOSTS; host++) begin
+        over_cap[host] <= MARGIN_W'(occupancy[host]) >
+            MARGIN_W'(cap[host]) + MARGIN_W'(pending_far[host]);
+        above_reserve[host] <= MARGIN_W'(occupancy[host]) >
+            MARGIN_W'(reservation[host]) + MARGIN_W'(pending_far[host]);
+        at_cap[host] <= MARGIN_W'(occupancy[host]) + MARGIN_W'(pending_near[host]) >=
+            MARGIN_W'(cap[host]) + MARGIN_W'(pending_far[host]);
+        budget_one[host] <= budget_left[host] != '0;
+        budget_two[host] <= budget_left[host] > 16'd1;
+        slot_room[host] <= regs.host[host].slot_limit == '0 ||
+            MOVES_W'(pending_near[host]) + MOVES_W'(pending_far[host]) <
+            MOVES_W'(regs.host[host].slot_limit);
+      end
+    end
+  end
+
+  // Wait for the flags after every change
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle <= SETTLE_W'(SETTLE);
+    end else if (change) begin
+      settle <= SETTLE_W'(SETTLE);
+    end else if (settle != '0) begin
+      settle <= settle - SETTLE_W'(1);
+    end
+  end
+
+  assign settled = settle == '0;
+
+  // Count cycles since the epoch began
+  // The period is copied next to its shifters, which it drives with a large
+  // fan-out, and its fraction mask is formed one cycle ahead.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_log2 <= 5'(PERIOD_LOG2_MIN);
+      fraction_mask <= '0;
+      elapsed <= '0;
+      elapsed_floor <= '0;
+    end else begin
+      period_log2   <= regs.epoch_period_log2;
+      fraction_mask <= ~({SCALED_W{1'b1}} << period_log2);
+      if (epoch_advance) begin
+        elapsed <= '0;
+      end else if (elapsed != '1) begin
+        elapsed <= elapsed + ELAPSED_W'(1);
+      end
+      elapsed_floor <= (elapsed > scaled_floor) ? elapsed : scaled_floor;
+    end
+  end
+
+  assign scaled_floor = ELAPSED_W'(1) << (period_log2 - 5'(FLOOR_SHIFT));
+
+  // Thresholds
+  // Wait for the finished histograms, then copy one host's row per cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_wait <= '0;
+      threshold_run <= 1'b0;
+      threshold_host <= '0;
+    end else if (epoch_advance) begin
+      hist_wait <= LAG_W'(HIST_LAG);
+      threshold_run <= 1'b0;
+    end else if (hist_wait != '0) begin
+      hist_wait <= hist_wait - LAG_W'(1);
+      threshold_run <= hist_wait == LAG_W'(1);
+      threshold_host <= '0;
+    end else if (threshold_run) begin
+      threshold_run  <= threshold_host != LAST_HOST;
+      threshold_host <= threshold_host + HOST_INDEX_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid  <= 1'b0;
+      fits_valid <= 1'b0;
+    end else begin
+      row_valid  <= threshold_run;
+      fits_valid <= row_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row_host <= threshold_host;
+    row <= hist[threshold_host];
+    row_room <= room_limit(headroom[threshold_host]);
+    fits_host <= row_host;
+    for (int bin = 0; bin < GX_HIST_BINS; bin++) begin
+      fits[bin] <= ROOM_W'(row[bin]) <= row_room;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int host = 0; host < HOSTS; host++) begin
+        threshold[host] <= NO_THRESHOLD;
+      end
+    end else if (fits_valid) begin
+      threshold[fits_host] <= first_fit(fits);
+    end
+  end
+
+  assign threshold_busy = hist_wait != '0 || threshold_run || row_valid || fits_valid;
+
+  always_comb begin
+    for (int host = 0; host < HOSTS; host++) begin
+      host_threshold[host] = threshold[host];
+    end
+  end
+
+  // Choose a take or a candidate read
+  // Cap demotions take a cold candidate before a swap does, and either one
+  // takes the cycle of a candidate read so that it shares the compare stage.
+  assign take_busy = (s1_valid && s1_kind != KIND_HOT) || (s2_valid && s2_kind != KIND_HOT) ||
+      (s3_valid && s3_kind != KIND_HOT) || hold_valid;
+
+  always_comb begin
+    for (int host = 0; host < HOSTS; host++) begin
+      cap_request[host] = over_cap[host] && above_reserve[host] && slot_room[host] &&
+          cold_valid[host];
+    end
+  end
+
+  gx_rr_arb #(
+      .N(HOSTS)
+  ) u_cap_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(cap_request),
+      .advance(cap_go),
+      // verilator lint_off PINCONNECTEMPTY
+      .grant(),
+      // verilator lint_on PINCONNECTEMPTY
+      .grant_index(cap_host),
+      .grant_valid(cap_any)
+  );
+
+  // A swap takes its page only while the host still needs it
+  always_comb begin
+    for (int host = 0; host < HOSTS; host++) begin
+      swap_needed[host] = regs.swap_enable && at_cap[host] && budget_two[host] &&
+          above_reserve[host];
+    end
+  end
+
+  assign cap_go = cap_any && !take_busy && settled && issue_possible && !init_start;
+  assign swap_go = swap_pending && cold_valid[swap_host] && swap_needed[swap_host] && !cap_any &&
+      !take_busy && settled && issue_possible && !init_start;
+  assign take_go = cap_go || swap_go;
+  assign take_host = cap_go ? cap_host : swap_host;
+  assign walk_go = regs.promote_enable && !threshold_busy && !take_go;
+
+  always_comb begin
+    cold_take = '0;
+    if (take_go) begin
+      cold_take[take_host] = 1'b1;
+    end
+  end
+
+  assign cand_read_valid = walk_go;
+  assign cand_read_host  = GX_HOST_W'(walk_host);
+  assign cand_read_index = walk_index;
+
+  // Visit the hosts in turn, one candidate each
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_host  <= '0;
+      walk_index <= '0;
+    end else if (walk_go) begin
+      walk_host <= (walk_host == LAST_HOST) ? '0 : walk_host + HOST_INDEX_W'(1);
+      if (walk_host == LAST_HOST) begin
+        walk_index <= (walk_index == LAST_CANDIDATE) ? '0 : walk_index + 6'd1;
+      end
+    end
+  end
+
+  // Keep one swap waiting for its take
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swap_pending <= 1'b0;
+      swap_host <= '0;
+    end else if (init_start || swap_go || (swap_pending && !cold_valid[swap_host]) ||
+                 (swap_pending && settled && !swap_needed[swap_host])) begin
+      swap_pending <= 1'b0;
+    end else if (swap_start) begin
+      swap_pending <= 1'b1;
+      swap_host <= s4_host;
+    end
+  end
+
+  // Stage 1: scale the elapsed time by 2^T
+  assign read_threshold = threshold[walk_host];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_kind  <= KIND_HOT;
+    end else begin
+      s1_valid <= walk_go || take_go;
+      s1_kind  <= cap_go ? KIND_CAP : swap_go ? KIND_SWAP : KIND_HOT;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_host <= take_go ? take_host : walk_host;
+    s1_index <= walk_index;
+    s1_page <= cold_head[take_host].page;
+    s1_scaled <= SCALED_W'(elapsed_floor) << read_threshold[3:0];
+    s1_unreachable <= read_threshold[4];
+  end
+
+  // Stage 2: divide by the period
+  // e * 2^P >= 2^T * t' holds exactly when e >= q, or e > q where the
+  // division leaves a remainder, for q = floor(2^T * t' / 2^P). The bound
+  // saturates above the largest count.
+  always_comb begin
+    logic [SCALED_W-1:0] quotient;
+    quotient = s1_scaled >> period_log2;
+    round_up = (s1_scaled & fraction_mask) != '0;
+    if (s1_unreachable || quotient >= SCALED_W'({NEED_W{1'b1}})) begin
+      need = '1;
+    end else begin
+      need = NEED_W'(quotient);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+      s2_kind  <= KIND_HOT;
+    end else begin
+      s2_valid <= s1_valid;
+      s2_kind  <= s1_kind;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_host <= s1_host;
+    s2_index <= s1_index;
+    s2_take_page <= s1_page;
+    s2_need <= need;
+    s2_round_up <= round_up;
+  end
+
+  // Stage 3: compare the page with the pins and the flights
+  assign s2_page = (s2_kind == KIND_HOT) ? cand_data.page : s2_take_page;
+  assign s2_qualifies = cand_data.valid && (s2_round_up ? NEED_W'(cand_data.count) > s2_need :
+      NEED_W'(cand_data.count) >= s2_need);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid <= 1'b0;
+      s3_kind  <= KIND_HOT;
+    end else begin
+      s3_valid <= s2_valid && !init_start;
+      s3_kind  <= s2_kind;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s3_host <= s2_host;
+    s3_page <= s2_page;
+    s3_qualifies <= s2_qualifies;
+    s3_inserted <= insert_valid && insert_page == s2_page;
+    for (int pin = 0; pin < PINS; pin++) begin
+      s3_pin_match[pin] <= pin_valid[pin] && pin_page[pin] == s2_page;
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      s3_flight_match[slot] <= flight_valid[slot] && flight_page[slot] == s2_page;
+    end
+  end
+
+  // A page that enters the flight table after its compare is caught here
+  assign s3_blocked = s3_inserted || s3_pin_match != '0 || s3_flight_match != '0 ||
+      (insert_valid && insert_page == s3_page);
+
+  // Stage 4: hot candidate
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_valid <= 1'b0;
+    end else begin
+      s4_valid <= s3_valid && s3_kind == KIND_HOT && !init_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s4_host <= s3_host;
+    s4_page <= s3_page;
+    s4_qualifies <= s3_qualifies;
+    s4_blocked <= s3_blocked;
+  end
+
+  // Promote, or demote first with a swap
+  assign hot_ready = s4_valid && s4_qualifies && !s4_blocked && regs.promote_enable &&
+      !threshold_busy && slot_room[s4_host] && settled;
+  // A take on its way to the hold register keeps the port for its demotion
+  assign promote_go = hot_ready && headroom[s4_host] != '0 && budget_one[s4_host] &&
+      issue_allowed && !epoch_advance && !take_busy && !cap_go;
+  assign swap_start = hot_ready && swap_needed[s4_host] && cold_valid[s4_host] && !take_busy &&
+      !swap_pending;
+
+  // Hold a taken cold candidate until it is demoted or dropped
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+      hold_kind <= KIND_CAP;
+      hold_host <= '0;
+      hold_page <= '0;
+      hold_blocked <= 1'b0;
+    end else if (s3_valid && s3_kind != KIND_HOT && !init_start) begin
+      hold_valid <= 1'b1;
+      hold_kind <= s3_kind;
+      hold_host <= s3_host;
+      hold_page <= s3_page;
+      hold_blocked <= s3_blocked;
+    end else if (init_start || hold_go || hold_drop) begin
+      hold_valid <= 1'b0;
+    end else if (insert_valid && insert_page == hold_page) begin
+      hold_blocked <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (hold_kind == KIND_CAP) begin
+      hold_needed = over_cap[hold_host] && above_reserve[hold_host];
+    end else begin
+      hold_needed = swap_needed[hold_host];
+    end
+  end
+
+  // A pinned page or one already moving leaves the list without a demotion
+  assign hold_go = hold_valid && !hold_blocked && hold_needed && slot_room[hold_host] && settled &&
+      issue_allowed && !epoch_advance;
+  assign hold_drop = hold_valid && (hold_blocked || (settled && !hold_needed));
+
+  // Request
+  assign issue_valid = hold_go || promote_go;
+  assign issue_budget = promote_go || hold_kind == KIND_SWAP;
+
+  always_comb begin
+    issue = '0;
+    if (hold_go) begin
+      issue.reason = GX_MREQ_DEMOTE;
+      issue.host = GX_HOST_W'(hold_host);
+      issue.page = hold_page;
+      issue.dst_tier = GX_TIER_FAR;
+    end else begin
+      issue.reason = GX_MREQ_PROMOTE;
+      issue.host = GX_HOST_W'(s4_host);
+      issue.page = s4_page;
+      issue.dst_tier = GX_TIER_NEAR;
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{cand_data_valid, cand_data_host, cand_data_index};
+
+`ifndef SYNTHESIS
+  logic [SLOTS-1:0] issue_flight_match;
+  logic [ PINS-1:0] issue_pin_match;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      issue_flight_match[slot] = flight_valid[slot] && flight_page[slot] == issue.page;
+    end
+    for (int pin = 0; pin < PINS; pin++) begin
+      issue_pin_match[pin] = pin_valid[pin] && pin_page[pin] == issue.page;
+    end
+  end
+
+  // Candidate reads return two cycles later, for the host and index read
+  a_cand_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_data_valid == (s2_valid && s2_kind == KIND_HOT));
+
+  a_cand_echo :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cand_data_valid |-> cand_data_host == GX_HOST_W'(s2_host) && cand_data_index == s2_index);
+
+  a_cand_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cand_read_valid |-> 32'(cand_read_index) < CANDIDATES);
+
+  // Cold takes
+  a_take_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cold_take));
+
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (cold_take & ~cold_valid) == '0);
+
+  a_take_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) cold_take != '0 |-> !cand_read_valid);
+
+  // Requests
+  a_issue_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> issue_allowed && settled);
+
+  a_issue_page_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_valid |-> issue_flight_match == '0 && issue_pin_match == '0);
+
+  a_demote_above_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_valid && issue.reason == GX_MREQ_DEMOTE |-> above_reserve[hold_host]);
+
+  a_promote_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_valid && issue.reason == GX_MREQ_PROMOTE |-> regs.promote_enable && !threshold_busy &&
+        threshold[s4_host] != NO_THRESHOLD);
+
+  a_budget_spent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_valid && issue_budget |-> budget_one[issue.host[HOST_INDEX_W-1:0]]);
+
+  a_swap_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hold_go && hold_kind == KIND_SWAP |-> regs.swap_enable && budget_two[hold_host]);
+
+  // The finished histograms hold still while the thresholds are derived
+  a_hist_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) threshold_run || row_valid |-> $stable(
+      hist
+  ) || epoch_advance);
+
+  a_threshold_range :
+  assert property (@(posedge clk) disable iff (!rst_n) threshold[walk_host] <= NO_THRESHOLD);
+
+  a_one_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hold_valid |-> !(s1_valid && s1_kind != KIND_HOT));
+
+  a_period_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(period_log2) >= PERIOD_LOG2_MIN && 32'(period_log2) <= PERIOD_LOG2_MAX);
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {cand_data_valid, cold_valid, issue_allowed, issue_possible, change, insert_valid}
+  ));
+`endif
+
+endmodule
