@@ -1,0 +1,3 @@
+rtl/gx_hot_sketch.sv
+rtl/gx_hot_table.sv
+rtl/gx_hot_tracker.sv
