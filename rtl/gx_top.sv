@@ -114,6 +114,13 @@ module gx_top
   logic [Banks-1:0][Hosts-1:0] bank_terr_ready;
   gx_derr_t [Banks-1:0][Hosts-1:0] bank_terr;
   logic [Banks-1:0] bank_init_done;
+  logic [Banks-1:0] scan_valid;
+  logic [Banks-1:0] scan_ready;
+  gx_scan_t scan;
+  logic [Banks-1:0] scan_done_valid;
+  gx_scan_result_t [Banks-1:0] scan_done;
+  logic [Banks-1:0] touch_valid;
+  gx_touch_t [Banks-1:0] touch;
 
   // Channels
   axi_req_t [Chans-1:0] axi_req;
@@ -157,6 +164,22 @@ module gx_top
   logic [GX_COUNT_W-1:0] free_near;
   logic [GX_COUNT_W-1:0] free_far;
   logic [GX_COUNT_W-1:0] dfq_count;
+  logic cand_read_valid;
+  logic [GX_HOST_W-1:0] cand_read_host;
+  logic [5:0] cand_read_index;
+  logic cand_data_valid;
+  logic [GX_HOST_W-1:0] cand_data_host;
+  logic [5:0] cand_data_index;
+  gx_hot_entry_t cand_data;
+  logic forget_valid;
+  logic [GX_HOST_W-1:0] forget_host;
+  logic [GX_POOL_PAGE_W-1:0] forget_page;
+  logic [Hosts-1:0][GX_HIST_BINS-1:0][GX_HIST_W-1:0] hist;
+  logic [2:0] sample_drops;
+  logic [Hosts-1:0] cold_valid;
+  gx_cold_entry_t [Hosts-1:0] cold_head;
+  logic [Hosts-1:0] cold_take;
+  logic [4:0] host_threshold[Hosts];
   logic mreq_valid;
   logic mreq_ready;
   gx_mreq_t mreq;
@@ -305,6 +328,13 @@ module gx_top
         .terr_valid(bank_terr_valid[b]),
         .terr_ready(bank_terr_ready[b]),
         .terr(bank_terr[b]),
+        .scan_valid(scan_valid[b]),
+        .scan_ready(scan_ready[b]),
+        .scan(scan),
+        .scan_done_valid(scan_done_valid[b]),
+        .scan_done(scan_done[b]),
+        .touch_valid(touch_valid[b]),
+        .touch(touch[b]),
         .init_start(init_start),
         .init_done(bank_init_done[b]),
         .fatal_set(fatal_set[b]),
@@ -460,6 +490,48 @@ module gx_top
       .fault(fault[FaultEpoch])
   );
 
+  // Hot-page tracker
+  gx_hot_tracker #(
+      .CFG(CFG)
+  ) u_hot_tracker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs(regs),
+      .epoch_advance(epoch_advance),
+      .touch_valid(touch_valid),
+      .touch(touch),
+      .cand_read_valid(cand_read_valid),
+      .cand_read_host(cand_read_host),
+      .cand_read_index(cand_read_index),
+      .cand_data_valid(cand_data_valid),
+      .cand_data_host(cand_data_host),
+      .cand_data_index(cand_data_index),
+      .cand_data(cand_data),
+      .forget_valid(forget_valid),
+      .forget_host(forget_host),
+      .forget_page(forget_page),
+      .hist(hist),
+      .sample_drops(sample_drops)
+  );
+
+  // Cold scanner
+  gx_cold_scanner #(
+      .CFG(CFG)
+  ) u_cold_scanner (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs(regs),
+      .init_done(init_done),
+      .scan_valid(scan_valid),
+      .scan_ready(scan_ready),
+      .scan(scan),
+      .scan_done_valid(scan_done_valid),
+      .scan_done(scan_done),
+      .cold_valid(cold_valid),
+      .cold_head(cold_head),
+      .cold_take(cold_take)
+  );
+
   // Policy engine
   gx_policy #(
       .CFG(CFG)
@@ -484,7 +556,22 @@ module gx_top
       .host_near_occupancy(host_near_occupancy),
       .host_reservation(host_reservation),
       .host_cap(host_cap),
-      .host_budget_left(host_budget_left)
+      .host_budget_left(host_budget_left),
+      .cand_read_valid(cand_read_valid),
+      .cand_read_host(cand_read_host),
+      .cand_read_index(cand_read_index),
+      .cand_data_valid(cand_data_valid),
+      .cand_data_host(cand_data_host),
+      .cand_data_index(cand_data_index),
+      .cand_data(cand_data),
+      .forget_valid(forget_valid),
+      .forget_host(forget_host),
+      .forget_page(forget_page),
+      .hist(hist),
+      .cold_valid(cold_valid),
+      .cold_head(cold_head),
+      .cold_take(cold_take),
+      .host_threshold(host_threshold)
   );
 
   // Registers, commands, faults and interrupt
@@ -525,7 +612,10 @@ module gx_top
       .host_near_occupancy(host_near_occupancy),
       .host_reservation(host_reservation),
       .host_cap(host_cap),
-      .host_budget_left(host_budget_left)
+      .host_budget_left(host_budget_left),
+      .hist(hist),
+      .host_threshold(host_threshold),
+      .sample_drops(sample_drops)
   );
 
 endmodule

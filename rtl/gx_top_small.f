@@ -5,6 +5,8 @@ rtl/gx_pkg.sv
 -f rtl/gx_chan.f
 -f rtl/gx_migrate.f
 -f rtl/gx_epoch.f
+-f rtl/gx_tracker.f
+-f rtl/gx_scanner.f
 -f rtl/gx_control.f
 rtl/gx_top.sv
 rtl/gx_top_small.sv
