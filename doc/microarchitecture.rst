@@ -252,6 +252,66 @@ sends one touch to the hot-page tracker, registered with the sub-queue append.
 A mirrored write is counted on its source frame when that is far, else on its
 destination.
 
+Hot-page tracker
+----------------
+
+``gx_hot_tracker`` samples the touches of the banks, counts them in one
+``gx_hot_sketch`` per far channel and keeps one ``gx_hot_table`` per host. Each
+bank has its own 32-bit LFSR that steps every cycle, and a touch is sampled
+when every other bit of the register, masked by ``SAMPLE_LOG2``, is zero. Only
+sampled touches compete for a sketch. A round-robin arbiter per far channel
+takes one of them, and the others are counted in ``sample_drops``.
+
+The sketch keeps each row in a ``gx_ram_1r1w`` of 1,024 16-bit words and
+updates it by read, add and write. Counts on their way into the rows are
+forwarded from the write stage and the stage after it, because a read in the
+cycle of a write returns the old word. The rows are never cleared. A register
+of one bit per row and column marks the counters written in the current epoch,
+and a counter whose bit is clear reads as zero.
+
+Each table holds the page and valid flag of its 64 entries by number, and an
+order list of estimate and entry number kept sorted in a shift register.
+Entries unused since the epoch began sort last, by number. The smallest
+estimate is therefore always at place 0, and every update takes one place out
+and puts it back in order. The match stage compares the page with the 64
+entries and finds the two lowest free entries, and the update stage corrects
+both for the change and the forget of the cycle before. When two sketches
+deliver samples of one host in one cycle, the sketch whose turn it is updates
+the table, and the turn moves every cycle. A forget is compared with the
+host's entries in the cycle after it arrives and clears the valid flag after
+that cycle's update.
+
+An epoch advance travels down the pipeline as a marker beside the touches of
+its cycle. The sketch clears its written-counter register when the marker
+reaches the read stage, and older samples ahead of it stop writing and
+forwarding. The histograms switch at the estimate stage and the tables restart
+at the match stage, so every sample counts in the epoch of its touch.
+
+.. list-table:: Hot-page tracker pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - 0
+     - Touch registered, sampling draw
+   * - 1
+     - One sample per far channel, drops counted, row columns
+   * - 2
+     - Row read, written-counter bits read
+   * - 3
+     - Forwarding, saturating increment
+   * - 4
+     - Row write, written-counter bits set, minimum of the rows
+   * - 5
+     - Histogram count, merge of the sketches per host
+   * - 6
+     - Page compare with 64 entries, two lowest free entries
+   * - 7
+     - Rule, order list shift, entry write, forget
+
+A candidate read is registered, selects the entry from the table registers in
+the next cycle, and returns from a register two cycles after the read.
+
 Cold scanner
 ------------
 

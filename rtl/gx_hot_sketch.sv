@@ -12,7 +12,7 @@ module gx_hot_sketch
     input logic [GX_HOST_W-1:0] sample_host,
     input logic [GX_POOL_PAGE_W-1:0] sample_page,
     input logic epoch_start,
-    // Estimate three cycles later, with the marker delayed alike
+    // Estimate four cycles later, with the marker delayed alike
     output logic estimate_valid,
     output logic [GX_HOST_W-1:0] estimate_host,
     output logic [GX_POOL_PAGE_W-1:0] estimate_page,
@@ -23,10 +23,14 @@ module gx_hot_sketch
   localparam int unsigned ROWS = CFG.sketch_rows;
   localparam int unsigned COLUMNS = CFG.sketch_cols;
   localparam int unsigned COLUMN_W = $clog2(COLUMNS);
+  localparam int unsigned SLICES = (GX_POOL_PAGE_W + COLUMN_W - 1) / COLUMN_W;
+  localparam int unsigned PADDED_W = SLICES * COLUMN_W;
   localparam logic [GX_SKETCH_W-1:0] COUNT_MAX = '1;
 
   typedef logic [COLUMN_W-1:0] column_t;
+  typedef logic [ROWS-1:0][COLUMN_W-1:0] columns_t;
   typedef logic [ROWS-1:0][GX_SKETCH_W-1:0] counts_t;
+  typedef logic [ROWS-1:0][COLUMNS-1:0] row_bits_t;
 
   if (ROWS < 1) begin : g_rows_check
     $error("gx_hot_sketch: sketch_rows must be at least 1");
@@ -35,22 +39,27 @@ module gx_hot_sketch
     $error("gx_hot_sketch: sketch_cols must be a power of two");
   end
 
-  // Fold the page into one column number
-  function automatic column_t fold(logic [GX_POOL_PAGE_W-1:0] page);
-    column_t folded = '0;
-    for (int i = 0; i < GX_POOL_PAGE_W; i++) begin
-      folded[i%COLUMN_W] ^= page[i];
-    end
-    return folded;
-  endfunction
-
-  // Column of row r: the fold rotated left by 3r
-  function automatic column_t row_column(column_t folded, int unsigned row);
+  function automatic column_t rotate_left(column_t value, int unsigned amount);
     column_t rotated;
     for (int i = 0; i < COLUMN_W; i++) begin
-      rotated[(i+3*row)%COLUMN_W] = folded[i];
+      rotated[(i+amount)%COLUMN_W] = value[i];
     end
     return rotated;
+  endfunction
+
+  // Column of a page in one row
+  // Slice k of the page is rotated left by r * k * (k + 1) / 2, which gives
+  // the 0, r and 3r of the three slices of a 1,024-column row. Narrower rows
+  // have more slices and carry the series on.
+  function automatic column_t row_column(logic [GX_POOL_PAGE_W-1:0] page, int unsigned row);
+    logic [PADDED_W-1:0] padded = PADDED_W'(page);
+    column_t column = '0;
+    int unsigned step = 0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      step += slice;
+      column ^= rotate_left(padded[slice*COLUMN_W+:COLUMN_W], (step * row) % COLUMN_W);
+    end
+    return column;
   endfunction
 
   // Read stage
@@ -58,20 +67,20 @@ module gx_hot_sketch
   logic read_start;
   logic [GX_HOST_W-1:0] read_host;
   logic [GX_POOL_PAGE_W-1:0] read_page;
-  column_t read_fold;
+  columns_t read_column;
 
   // Add stage, while the rows return their counters
   logic add_valid;
   logic add_start;
-  logic add_written;
+  logic [ROWS-1:0] add_written;
   logic [GX_HOST_W-1:0] add_host;
   logic [GX_POOL_PAGE_W-1:0] add_page;
-  column_t add_fold;
+  columns_t add_column;
   counts_t row_data;
   counts_t add_count;
   counts_t add_next;
-  logic forward_write;
-  logic forward_hold;
+  logic [ROWS-1:0] forward_write;
+  logic [ROWS-1:0] forward_hold;
 
   // Write stage
   logic write_valid;
@@ -79,22 +88,21 @@ module gx_hot_sketch
   logic write_start;
   logic [GX_HOST_W-1:0] write_host;
   logic [GX_POOL_PAGE_W-1:0] write_page;
-  column_t write_fold;
+  columns_t write_column;
   counts_t write_count;
   logic [GX_SKETCH_W-1:0] write_min;
 
   // Output stage, which also forwards what it wrote last cycle
   logic hold_valid;
   logic hold_live;
-  column_t hold_fold;
+  columns_t hold_column;
   counts_t hold_count;
 
-  // Columns written in this epoch
-  // The rows are never cleared. A column whose bit is clear reads as zero,
-  // and every row of one fold is written together, so one bit covers all rows.
-  logic [COLUMNS-1:0] written;
+  // Counters written in this epoch
+  // The rows are never cleared. A counter whose bit is clear reads as zero.
+  row_bits_t written;
 
-  // Register the sample
+  // Register the sample and its columns
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid <= 1'b0;
@@ -109,7 +117,9 @@ module gx_hot_sketch
     if (sample_valid) begin
       read_host <= sample_host;
       read_page <= sample_page;
-      read_fold <= fold(sample_page);
+      for (int row = 0; row < ROWS; row++) begin
+        read_column[row] <= row_column(sample_page, row);
+      end
     end
   end
 
@@ -122,10 +132,10 @@ module gx_hot_sketch
     ) u_row (
         .clk(clk),
         .read_enable(read_valid),
-        .read_address(row_column(read_fold, row)),
+        .read_address(read_column[row]),
         .read_data(row_data[row]),
         .write_enable(write_valid && write_live),
-        .write_address(row_column(write_fold, row)),
+        .write_address(write_column[row]),
         .write_data(write_count[row])
     );
   end
@@ -138,35 +148,38 @@ module gx_hot_sketch
     if (!rst_n) begin
       add_valid   <= 1'b0;
       add_start   <= 1'b0;
-      add_written <= 1'b0;
+      add_written <= '0;
     end else begin
-      add_valid   <= read_valid;
-      add_start   <= read_start;
-      add_written <= read_valid && !read_start && written[read_fold];
+      add_valid <= read_valid;
+      add_start <= read_start;
+      for (int row = 0; row < ROWS; row++) begin
+        add_written[row] <= read_valid && !read_start && written[row][read_column[row]];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (read_valid) begin
-      add_host <= read_host;
-      add_page <= read_page;
-      add_fold <= read_fold;
+      add_host   <= read_host;
+      add_page   <= read_page;
+      add_column <= read_column;
     end
   end
 
-  // Forward counters of the same fold still on their way into the rows
+  // Forward counters still on their way into the rows
   // A read in the cycle of a write returns the old word, so both the write
-  // stage and the stage after it can be younger than the rows.
-  assign forward_write = write_valid && write_live && write_fold == add_fold;
-  assign forward_hold  = hold_valid && hold_live && hold_fold == add_fold;
-
+  // stage and the stage after it can be younger than the rows. Each row
+  // compares its own column, because two pages can share a counter in one row
+  // and not in the others.
   always_comb begin
     for (int row = 0; row < ROWS; row++) begin
-      if (forward_write) begin
+      forward_write[row] = write_valid && write_live && write_column[row] == add_column[row];
+      forward_hold[row]  = hold_valid && hold_live && hold_column[row] == add_column[row];
+      if (forward_write[row]) begin
         add_count[row] = write_count[row];
-      end else if (forward_hold) begin
+      end else if (forward_hold[row]) begin
         add_count[row] = hold_count[row];
-      end else if (add_written) begin
+      end else if (add_written[row]) begin
         add_count[row] = row_data[row];
       end else begin
         add_count[row] = '0;
@@ -190,10 +203,10 @@ module gx_hot_sketch
 
   always_ff @(posedge clk) begin
     if (add_valid) begin
-      write_host  <= add_host;
-      write_page  <= add_page;
-      write_fold  <= add_fold;
-      write_count <= add_next;
+      write_host   <= add_host;
+      write_page   <= add_page;
+      write_column <= add_column;
+      write_count  <= add_next;
     end
   end
 
@@ -207,14 +220,16 @@ module gx_hot_sketch
     end
   end
 
-  // Mark the fold as written in this epoch
+  // Mark the counters written in this epoch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written <= '0;
     end else if (read_start) begin
       written <= '0;
     end else if (write_valid && write_live) begin
-      written[write_fold] <= 1'b1;
+      for (int row = 0; row < ROWS; row++) begin
+        written[row][write_column[row]] <= 1'b1;
+      end
     end
   end
 
@@ -233,7 +248,7 @@ module gx_hot_sketch
 
   always_ff @(posedge clk) begin
     if (write_valid) begin
-      hold_fold <= write_fold;
+      hold_column <= write_column;
       hold_count <= write_count;
       estimate_host <= write_host;
       estimate_page <= write_page;
@@ -273,6 +288,9 @@ module gx_hot_sketch
 
   a_counts_known :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !$isunknown(write_count));
+
+  a_written_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) read_start |=> written == '0);
 
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({sample_valid, epoch_start}));

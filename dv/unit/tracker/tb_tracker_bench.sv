@@ -11,7 +11,9 @@ module tb_tracker_bench
   localparam int FAR = CFG.far_chans;
   localparam int BANKS = CFG.banks;
   localparam int ENTRIES = CFG.candidates;
+  localparam int ROWS = CFG.sketch_rows;
   localparam int COLUMNS = CFG.sketch_cols;
+  localparam int COLUMN_W = $clog2(COLUMNS);
   localparam int POOL_PAGES = 96;
   localparam int QUIET_CYCLES = 16;
   localparam int EPOCH_MIN = 4096;
@@ -98,10 +100,13 @@ module tb_tracker_bench
   bit advancing = 1'b0;
   int pool[][][$];
   int page_host[int];
-  int fold_touches[][];
-  int fold_page[][];
+  // Touches of each counter by channel, row and column, and the pages of the epoch
+  int counter_touches[][][];
+  int counter_page[][][];
+  int counter_touches_ended[][][];
+  bit epoch_pages[int];
+  bit ended_pages[int];
   logic [HOSTS-1:0][GX_HIST_BINS-1:0][GX_HIST_W-1:0] hist_before;
-  int fold_touches_ended[][];
   event_t events[$];
   recent_t recent[][$];
   recent_t recent_any[$];
@@ -123,6 +128,7 @@ module tb_tracker_bench
   int replacements = 0;
   int refused = 0;
   int collisions = 0;
+  int partial_collisions = 0;
   int traffic_reads = 0;
 
   gx_hot_tracker #(
@@ -170,17 +176,43 @@ module tb_tracker_bench
     return ((page * 40503) >> 7) % FAR;
   endfunction
 
-  function automatic int fold_of(int page);
-    return model.fold(page);
+  function automatic int column_of(int page, int row);
+    return model.column(page, row);
   endfunction
 
-  // Bound on any estimate: the touches of its fold on its channel
+  // Bound on any estimate: the fewest touches of one of its counters
   function automatic int bound_of(int page);
-    int touches = fold_touches[chan_of(page)][fold_of(page)];
-    if (cycle - last_advance <= READ_LAG + 2) begin
-      touches += fold_touches_ended[chan_of(page)][fold_of(page)];
+    int chan = chan_of(page);
+    int bound = COUNT_MAX;
+    for (int row = 0; row < ROWS; row++) begin
+      int column = column_of(page, row);
+      int touches = counter_touches[chan][row][column];
+      if (cycle - last_advance <= READ_LAG + 2) begin
+        touches += counter_touches_ended[chan][row][column];
+      end
+      if (touches < bound) bound = touches;
     end
-    return (touches > COUNT_MAX) ? COUNT_MAX : touches;
+    return bound;
+  endfunction
+
+  // Bound on the same page in the finished epoch
+  function automatic int ended_bound_of(int page);
+    int chan = chan_of(page);
+    int bound = COUNT_MAX;
+    for (int row = 0; row < ROWS; row++) begin
+      int touches = counter_touches_ended[chan][row][column_of(page, row)];
+      if (touches < bound) bound = touches;
+    end
+    return bound;
+  endfunction
+
+  // Rows in which two pages share a counter
+  function automatic int shared_rows(int page, int other);
+    int shared = 0;
+    for (int row = 0; row < ROWS; row++) begin
+      if (column_of(page, row) == column_of(other, row)) shared++;
+    end
+    return shared;
   endfunction
 
   // Skewed pick, the first pages much more often
@@ -267,19 +299,25 @@ module tb_tracker_bench
   endtask
 
   task automatic drive_touch(int bank, int host, int page, int chan);
-    int fold = fold_of(page);
+    int shared = 0;
     touch_valid[bank] = 1'b1;
     touch[bank] = '{
         host: GX_HOST_W'(host),
         page: GX_POOL_PAGE_W'(page),
         far_chan: GX_CHAN_W'(chan)
     };
-    fold_touches[chan][fold] += 1;
-    if (fold_page[chan][fold] < 0) begin
-      fold_page[chan][fold] = page;
-    end else if (fold_page[chan][fold] != page) begin
-      collisions++;
+    for (int row = 0; row < ROWS; row++) begin
+      int column = column_of(page, row);
+      counter_touches[chan][row][column] += 1;
+      if (counter_page[chan][row][column] < 0) begin
+        counter_page[chan][row][column] = page;
+      end else if (counter_page[chan][row][column] != page) begin
+        shared++;
+      end
     end
+    if (shared != 0) collisions++;
+    if (shared != 0 && shared != ROWS) partial_collisions++;
+    epoch_pages[page] = 1'b1;
     touches_driven++;
     recent[host].push_back('{cycle: cycle, host: host, page: page});
     if (recent[host].size() > HISTORY) void'(recent[host].pop_front());
@@ -414,11 +452,13 @@ module tb_tracker_bench
     hist_before   = hist;
     epoch_advance = 1'b1;
     last_advance  = cycle;
-    foreach (fold_touches[chan, fold]) begin
-      fold_touches_ended[chan][fold] = fold_touches[chan][fold];
-      fold_touches[chan][fold] = 0;
-      fold_page[chan][fold] = -1;
+    foreach (counter_touches[chan, row, column]) begin
+      counter_touches_ended[chan][row][column] = counter_touches[chan][row][column];
+      counter_touches[chan][row][column] = 0;
+      counter_page[chan][row][column] = -1;
     end
+    ended_pages = epoch_pages;
+    epoch_pages.delete();
     events.push_back('{cycle: cycle - 1, kind: EVENT_ADVANCE, host: 0, page: 0, chan: 0});
     advancing = 1'b1;
   endtask
@@ -472,17 +512,18 @@ module tb_tracker_bench
     advance_finish(phase);
   endtask
 
-  // Each fold of each channel passes 2^b at most once in an epoch
+  // The estimate of a page grows with each of its samples, so every page of
+  // the epoch counts at most once in a bin, and only if its bound reached it
   function automatic void check_hist_bounds(string phase);
     for (int bin = 0; bin < bin_count; bin++) begin
       int reached = 0;
       int total = 0;
-      foreach (fold_touches_ended[chan, fold]) begin
-        if (fold_touches_ended[chan][fold] >= (1 << bin)) reached++;
+      foreach (ended_pages[page]) begin
+        if (ended_bound_of(page) >= (1 << bin)) reached++;
       end
       for (int host = 0; host < host_count; host++) total += int'(hist[host][bin]);
       check(total <= reached, $sformatf(
-            "%s: bin %0d counts %0d, at most %0d folds reached it", phase, bin, total, reached));
+            "%s: bin %0d counts %0d, at most %0d pages reached it", phase, bin, total, reached));
     end
   endfunction
 
@@ -511,7 +552,7 @@ module tb_tracker_bench
   endfunction
 
   task automatic issue_forget(int host, int page);
-    foreach (recent[host][entry]) begin
+    for (int entry = 0; entry < recent[host].size(); entry++) begin
       if (recent[host][entry].page == page && recent[host][entry].cycle >= cycle - HISTORY) begin
         forgets_racing++;
         break;
@@ -660,21 +701,99 @@ module tb_tracker_bench
     check(model.candidates[host][0].count == 6, "epoch edge: the sketch restarted from zero");
   endtask
 
+  // Two pages that share their row 0 counter and no other
+  // Each keeps its own estimate while the shared counter holds the touches of
+  // both. The gaps between the touches meet the shared counter in the write
+  // stage, in the stage after it and in the row.
+  task automatic run_row_sharing();
+    int host = 0;
+    int chan = FAR - 1;
+    int first = -1;
+    int second = -1;
+    int first_touches = 0;
+    int second_touches = 0;
+    int first_count = -1;
+    int second_count = -1;
+
+    // Pick the pair
+    while (first < 0) begin
+      int page = (host << 20) | int'($urandom_range((1 << 20) - 1));
+      int other = page ^ (1 << COLUMN_W) ^ 1;
+      if (chan_of(
+              page
+          ) == chan && chan_of(
+              other
+          ) == chan && !page_host.exists(
+              page
+          ) && !page_host.exists(
+              other
+          ) && column_of(
+              page, 0
+          ) == column_of(
+              other, 0
+          ) && shared_rows(
+              page, other
+          ) == 1) begin
+        first  = page;
+        second = other;
+      end
+    end
+    page_host[first]  = host;
+    page_host[second] = host;
+    $display("%0d: row sharing: pages %0h and %0h share column %0d of row 0 only", cycle, first,
+             second, column_of(first, 0));
+
+    // Touch the first page twice as often
+    for (int gap = 0; gap < 4; gap++) begin
+      for (int turn = 0; turn < 3; turn++) begin
+        int page = (turn == 1) ? second : first;
+        drive_touch(bank_of(page), host, page, chan);
+        model_touch(host, page, chan);
+        if (page == first) first_touches++;
+        else second_touches++;
+        tick();
+        repeat (gap) tick();
+      end
+    end
+
+    // Compare with the model, then with the counts themselves
+    compare_tables("row sharing", 1'b1);
+    for (int index = 0; index < entry_count; index++) begin
+      if (table_read[host][index].valid && int'(table_read[host][index].page) == first) begin
+        first_count = int'(table_read[host][index].count);
+      end
+      if (table_read[host][index].valid && int'(table_read[host][index].page) == second) begin
+        second_count = int'(table_read[host][index].count);
+      end
+    end
+    $display("%0d: row sharing: estimates %0d and %0d after %0d and %0d touches", cycle,
+             first_count, second_count, first_touches, second_touches);
+    check(first_count == first_touches && second_count == second_touches, $sformatf(
+          "row sharing: estimates %0d and %0d, expected %0d and %0d",
+          first_count,
+          second_count,
+          first_touches,
+          second_touches
+          ));
+    check(model.counter[chan][0][column_of(first, 0)] == first_touches + second_touches,
+          "row sharing: the row 0 counter holds both pages");
+  endtask
+
   // One page past the top of its counters
   task automatic run_saturation();
     int host = 0;
     int chan = 0;
     int page = pool[host][chan][1];
     int bank = bank_of(page);
-    int twin = page ^ (1 << 10) ^ 1;
+    int twin = page ^ ((1 << (2 * COLUMN_W)) - 1);
     $display("%0d: saturation: page %0h touched %0d times", cycle, page, COUNT_MAX + 4);
     for (int step = 0; step < COUNT_MAX + 4; step++) begin
       drive_touch(bank, host, page, chan);
       model_touch(host, page, chan);
       tick();
     end
-    // A page of the same fold shares the saturated counters
-    if (fold_of(twin) == fold_of(page) && chan_of(twin) == chan && !page_host.exists(twin)) begin
+    // A page with the same column in every row shares the saturated counters
+    if (shared_rows(twin, page) == ROWS && chan_of(twin) == chan && !page_host.exists(twin)) begin
       page_host[twin] = host;
       drive_touch(bank_of(twin), host, twin, chan);
       model_touch(host, twin, chan);
@@ -743,10 +862,11 @@ module tb_tracker_bench
     drops_seen = 0;
     drops_expected = 0;
     model_reset();
-    foreach (fold_touches[chan_index, fold]) begin
-      fold_touches[chan_index][fold] = 0;
-      fold_page[chan_index][fold] = -1;
+    foreach (counter_touches[chan_index, row, column]) begin
+      counter_touches[chan_index][row][column] = 0;
+      counter_page[chan_index][row][column] = -1;
     end
+    epoch_pages.delete();
     model_exact = 1'b1;
     hist_exact  = 1'b1;
     drive_touch(bank_of(page), host, page, chan);
@@ -760,28 +880,30 @@ module tb_tracker_bench
     last_advance = cycle;
   endtask
 
-  // Pages of each host and channel, some sharing a fold with a page of another host
+  // Pages of each host and channel
+  // Every eighth page of a host shares its row 0 counter with a page of the
+  // host before, and every sixteenth shares all its counters with an earlier
+  // page of its own.
   task automatic build_pools();
+    int mask = COLUMNS - 1;
     for (int host = 0; host < host_count; host++) begin
       for (int chan = 0; chan < FAR; chan++) begin
         while (pool[host][chan].size() < POOL_PAGES) begin
+          int index = pool[host][chan].size();
           int page = (host << 20) | int'($urandom_range((1 << 20) - 1));
+          int twin = -1;
           if (chan_of(page) != chan || page_host.exists(page)) continue;
-          if (pool[host][chan].size() % 8 == 7 && host > 0) begin
-            int other = pool[host-1][chan][pool[host][chan].size()];
-            int twin = (host << 20) | ((fold_of(other) ^ host) & (COLUMNS - 1));
-            if (COLUMNS == 1024 && !page_host.exists(
-                    twin
-                ) && chan_of(
-                    twin
-                ) == chan && fold_of(
-                    twin
-                ) == fold_of(
-                    other
-                )) begin
-              page = twin;
-            end
+          if (COLUMNS == 1024 && index % 8 == 7 && host > 0) begin
+            int other = pool[host-1][chan][index];
+            int middle = (page >> COLUMN_W) & mask;
+            twin = (host << 20) | (middle << COLUMN_W) |
+                ((column_of(other, 0) ^ middle ^ host) & mask);
+            if (column_of(twin, 0) != column_of(other, 0)) twin = -1;
+          end else if (COLUMNS == 1024 && index % 16 == 11) begin
+            twin = pool[host][chan][index-11] ^ ((1 << (2 * COLUMN_W)) - 1);
+            if (shared_rows(twin, pool[host][chan][index-11]) != ROWS) twin = -1;
           end
+          if (twin >= 0 && !page_host.exists(twin) && chan_of(twin) == chan) page = twin;
           page_host[page] = host;
           pool[host][chan].push_back(page);
         end
@@ -813,16 +935,21 @@ module tb_tracker_bench
     forget_host = '0;
     forget_page = '0;
 
-    // Pages of each host and channel, some sharing a fold with another
+    // Pages of each host and channel, some sharing a counter with another
     pool = new[HOSTS];
-    fold_touches = new[FAR];
-    fold_touches_ended = new[FAR];
-    fold_page = new[FAR];
-    foreach (fold_touches[chan]) begin
-      fold_touches[chan] = new[COLUMNS];
-      fold_touches_ended[chan] = new[COLUMNS];
-      fold_page[chan] = new[COLUMNS];
-      for (int fold = 0; fold < COLUMNS; fold++) fold_page[chan][fold] = -1;
+    counter_touches = new[FAR];
+    counter_touches_ended = new[FAR];
+    counter_page = new[FAR];
+    for (int chan = 0; chan < FAR; chan++) begin
+      counter_touches[chan] = new[ROWS];
+      counter_touches_ended[chan] = new[ROWS];
+      counter_page[chan] = new[ROWS];
+      for (int row = 0; row < ROWS; row++) begin
+        counter_touches[chan][row] = new[COLUMNS];
+        counter_touches_ended[chan][row] = new[COLUMNS];
+        counter_page[chan][row] = new[COLUMNS];
+        for (int column = 0; column < COLUMNS; column++) counter_page[chan][row][column] = -1;
+      end
     end
     recent = new[HOSTS];
     inserted = '{cycle: -1, host: 0, page: 0};
@@ -874,6 +1001,9 @@ module tb_tracker_bench
     run_epoch_edge();
     advance("epoch edge");
 
+    run_row_sharing();
+    advance("row sharing");
+
     model_exact = 1'b0;
     hist_exact  = 1'b0;
     run_sampling(1, 4000, 2);
@@ -889,15 +1019,17 @@ module tb_tracker_bench
 
     run_saturation();
 
-    $display("coverage: touches %0d, replacements %0d, refused %0d, collisions %0d",
-             touches_driven, replacements, refused, collisions);
+    $display("coverage: touches %0d, replacements %0d, refused %0d", touches_driven, replacements,
+             refused);
+    $display("coverage: touches sharing a counter %0d, of them in some rows only %0d", collisions,
+             partial_collisions);
     $display("coverage: forgets of held pages %0d, of absent pages %0d, racing %0d", forgets_hit,
              forgets_missed, forgets_racing);
     $display("coverage: forgets of the smallest entry %0d, of a page inserted that cycle %0d",
              forgets_of_smallest, forgets_of_inserts);
     $display("coverage: reads in traffic %0d, of them compared %0d", traffic_reads, exact_reads);
     check(replacements > 50 && refused > 50, "full tables replaced and refused samples");
-    check(collisions > 10, "pages shared counters");
+    check(collisions > 10 && partial_collisions > 10, "pages shared counters in some or all rows");
     check(forgets_hit > 5 && forgets_missed > 2, "forgets of held and absent pages");
     check(forgets_racing > 20 && forgets_of_smallest > 10 && forgets_of_inserts > 3,
           "forgets met samples in flight");

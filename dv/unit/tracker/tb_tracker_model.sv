@@ -52,7 +52,7 @@ package tb_tracker_model_pkg;
 
     // Start of the epoch: sketches, tables and current histograms at zero
     function void clear_epoch();
-      foreach (counter[chan, row, column]) counter[chan][row][column] = 0;
+      foreach (counter[chan, row, index]) counter[chan][row][index] = 0;
       foreach (candidates[host, entry]) candidates[host][entry] = '{valid: 0, page: 0, count: 0};
       foreach (current[host, bin]) current[host][bin] = 0;
     endfunction
@@ -67,20 +67,21 @@ package tb_tracker_model_pkg;
       clear_epoch();
     endfunction
 
-    // p[9:0] ^ p[19:10] ^ p[28:20], for any power-of-two column count
-    function int fold(int page);
-      int folded = 0;
-      for (int bit_index = 0; bit_index < PAGE_W; bit_index++) begin
-        if (page[bit_index]) folded ^= 1 << (bit_index % column_w);
-      end
-      return folded;
+    function int rotate_left(int value, int amount);
+      int shift = amount % column_w;
+      int mask = columns - 1;
+      if (shift == 0) return value & mask;
+      return ((value << shift) | (value >> (column_w - shift))) & mask;
     endfunction
 
+    // Row r: p[9:0] ^ rotl(p[19:10], r) ^ rotl(p[28:20], 3r), in slices of
+    // the column width
     function int column(int page, int row);
-      int folded = fold(page);
-      int shift = (3 * row) % column_w;
       int mask = columns - 1;
-      return ((folded << shift) | (folded >> (column_w - shift))) & mask;
+      int low = page & mask;
+      int middle = (page >> column_w) & mask;
+      int high = (page >> (2 * column_w)) & mask;
+      return low ^ rotate_left(middle, row) ^ rotate_left(high, 3 * row);
     endfunction
 
     // Sketch and histogram part of a sample; returns the estimate
