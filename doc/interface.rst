@@ -484,8 +484,10 @@ is sampled. Each far channel has its own count-min sketch of 4 rows of 1,024
 counters (16 bits, saturating) for the accesses to frames on that channel. A
 sample increments the counter of its page in each row, and the page's estimate
 is the smallest of the four counters after the increment. Row r uses column
-``rotl10(p[9:0] ^ p[19:10] ^ p[28:20], 3 * r)`` of page p, where ``rotl10``
-rotates a 10-bit value left. Pages 0 to 1,023 therefore never share a counter.
+``p[9:0] ^ rotl10(p[19:10], r) ^ rotl10(p[28:20], 3 * r)`` of page p, where
+``rotl10`` rotates a 10-bit value left and ``p[28:20]`` is taken as a 10-bit
+value. Pages 0 to 1,023 therefore never share a counter, and two pages that
+share a counter in one row rarely share one in another.
 
 A sketch takes one sample per cycle. A sample that finds its sketch busy is
 dropped and counted in ``SAMPLE_DROPS``. Software that needs exact counts in a
@@ -496,11 +498,18 @@ estimate. A sample of page p of host h with estimate e updates the table as
 follows.
 
 1. If p is in the table, its estimate becomes e.
-2. Otherwise, if an entry is free, p is entered with e.
+2. Otherwise, if an entry is free, p is entered with e in the lowest-numbered
+   free entry.
 3. Otherwise, if e is larger than the smallest estimate in the table, p
    replaces the entry with the smallest estimate (the lowest-numbered one of
    equal estimates).
 4. Otherwise the sample changes no entry.
+
+A host's candidate table takes one sample per cycle. When samples of one host
+reach it from two far channels in the same cycle, one changes the table and the
+other is counted in ``SAMPLE_DROPS``. Both count in their sketch and in the
+histogram. A touch reaches the candidate table seven cycles after it leaves the
+translation stage, and a forget acts on the table within five cycles.
 
 Each host also has a 16-bin histogram. Bin b counts the samples of the epoch
 whose estimate became exactly 2^b. Because an estimate grows by one per sample,
