@@ -21,12 +21,13 @@ ELAB_FLAGS := --rules chip --no-latches
 elab_command = $(ELAB) lint --top $(2) $(ELAB_FLAGS) \
   $(if $(CLOCK_GATE_MODULE),--blackbox $(CLOCK_GATE_MODULE)) -f $(1)
 
-# Synthesis
-# --same-polarity keeps every register in its written polarity, which the
-# equivalence check needs.
+# Synthesis and timing, by tools/synth.sh and tools/synth.tcl
+# Arguments: top, file list, constraints, output folder. The libraries and LEF
+# files come from SYNTH_LIBS and SYNTH_LEFS of the Makefile.
 SYNTH := gatesyn
-SYNTH_FLAGS = --same-polarity --threads $(JOBS)
-synth_command = $(SYNTH) --top $(1) $(addprefix --lib ,$(2)) --sdc $(3) $(SYNTH_FLAGS) -o $(4) -f $(5)
+synth_command = SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_SDC=$(3) SYNTH_OUT=$(4) \
+  SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEFS='$(SYNTH_LEFS)' SYNTH_THREADS=$(JOBS) SYNTH=$(SYNTH) \
+  bash tools/synth.sh
 
 # Router, run by the stock flow as its OPENROAD_EXE
 ROUTER := laypnr

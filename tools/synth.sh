@@ -1,0 +1,27 @@
+#!/usr/bin/env bash
+# Synthesis and timing with gatesyn
+set -euo pipefail
+
+out=${SYNTH_OUT:?SYNTH_OUT is not set}
+mkdir -p "$out"
+rm -f "$out/summary.txt"
+"${SYNTH:-gatesyn}" "$(dirname "$0")/synth.tcl" 2>&1 | tee "$out/synth.log"
+
+# Add the slack of the layout estimate (note FLOW-040) to the summary
+note=$(grep -m 1 'FLOW-040' "$out/synth.log" || true)
+if [[ $note =~ met\ with\ (-?[0-9.]+)\ ps ]]; then
+  slack=${BASH_REMATCH[1]}
+elif [[ $note =~ missed\ by\ (-?[0-9.]+)\ ps ]]; then
+  slack=-${BASH_REMATCH[1]}
+else
+  echo "error: no slack in the log of synthesis" >&2
+  exit 1
+fi
+if [[ ! -f $out/summary.txt ]]; then
+  echo "error: synthesis wrote no summary" >&2
+  exit 1
+fi
+printf '%-30s %s ps\n' 'worst setup slack, estimate' "$slack" >>"$out/summary.txt"
+
+echo "== synth: summary ($out/summary.txt)"
+sed 's/^/   /' "$out/summary.txt"
