@@ -36,7 +36,7 @@ CI_TOOLS = verilator slang $(FLOW_CI_TOOLS)
 require_files = @test -f $(call files_of,$(1)) || { \
   echo "error: build $(1) has no file list $(call files_of,$(1))" >&2; exit 1; }
 
-.PHONY: all lint elab test test-verilator model check-tools clean
+.PHONY: all lint elab test test-verilator model synth check-tools clean
 
 all: lint elab test
 
@@ -67,6 +67,30 @@ test-verilator:
 
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD_DIR))/model
+
+# Synthesis
+# The large build at the slow corner, with the RAM wrappers on the PDK's
+# macros. Set SYNTH_TOP to a unit (gx_chan, gx_migrate and so on) to
+# synthesize it alone under the same constraints.
+FLOW_HOME ?= /opt/orfs/flow
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_TOP ?= gx_top_large
+SYNTH_FILES ?= syn/gx_top_large.f
+SYNTH_SDC ?= syn/gx_top.sdc
+SYNTH_CELLS := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYNTH_MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+  fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 fakeram7_2048x39 fakeram7_128x64 \
+  fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28
+# Cell libraries first, since the first library sets the units
+SYNTH_LIBS = $(SYNTH_CELLS:%=$(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_%) \
+  $(SYNTH_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
+SYNTH_LEFS = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
+  $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef $(SYNTH_MACROS:%=$(PLATFORM_DIR)/lef/%.lef)
+SYNTH_DIR = $(BUILD_DIR)/synth/$(SYNTH_TOP)
+
+synth:
+	$(call synth_command,$(SYNTH_TOP),$(SYNTH_FILES),$(SYNTH_SDC),$(SYNTH_DIR))
 
 check-tools:
 	@for tool in $(CI_TOOLS); do \

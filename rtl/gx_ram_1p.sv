@@ -12,20 +12,45 @@ module gx_ram_1p #(
     output logic [WIDTH-1:0] read_data
 );
 
-  // The array and read_data start unknown and are never reset. No caller may
-  // depend on their contents before they are written.
-  logic [WIDTH-1:0] memory[DEPTH];
+  // Build arrays above this size from the PDK's macros where GX_RAM_MACROS is
+  // defined, as in the synthesis file list
+  localparam int unsigned MACRO_MIN_BITS = 4096;
+
+`ifdef GX_RAM_MACROS
+  localparam bit MACRO_BUILD = 1'b1;
+`else
+  localparam bit MACRO_BUILD = 1'b0;
+`endif
+  localparam bit MACROS = MACRO_BUILD && WIDTH * DEPTH > MACRO_MIN_BITS;
 
   if (DEPTH < 2) begin : g_depth_check
     $error("gx_ram_1p: DEPTH must be at least 2");
   end
 
-  always_ff @(posedge clk) begin
-    if (enable) begin
-      if (write) begin
-        memory[address] <= write_data;
-      end else begin
-        read_data <= memory[address];
+  if (MACROS) begin : g_macro
+    gx_ram_1p_macro #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_macro (
+        .clk(clk),
+        .enable(enable),
+        .write(write),
+        .address(address),
+        .write_data(write_data),
+        .read_data(read_data)
+    );
+  end else begin : g_flops
+    // The array and read_data start unknown and are never reset. No caller may
+    // depend on their contents before they are written.
+    logic [WIDTH-1:0] memory[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (enable) begin
+        if (write) begin
+          memory[address] <= write_data;
+        end else begin
+          read_data <= memory[address];
+        end
       end
     end
   end

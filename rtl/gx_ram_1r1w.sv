@@ -16,9 +16,16 @@ module gx_ram_1r1w #(
 
   localparam int unsigned SLICE_W = WIDTH / WRITE_EN_W;
 
-  // The array and read_data start unknown and are never reset. No caller may
-  // depend on their contents before they are written.
-  logic [WIDTH-1:0] memory[DEPTH];
+  // Build arrays above this size from the PDK's macros where GX_RAM_MACROS is
+  // defined, as in the synthesis file list
+  localparam int unsigned MACRO_MIN_BITS = 4096;
+
+`ifdef GX_RAM_MACROS
+  localparam bit MACRO_BUILD = 1'b1;
+`else
+  localparam bit MACRO_BUILD = 1'b0;
+`endif
+  localparam bit MACROS = MACRO_BUILD && WIDTH * DEPTH > MACRO_MIN_BITS;
 
   if (DEPTH < 2) begin : g_depth_check
     $error("gx_ram_1r1w: DEPTH must be at least 2");
@@ -27,19 +34,39 @@ module gx_ram_1r1w #(
     $error("gx_ram_1r1w: WIDTH must be a multiple of WRITE_EN_W");
   end
 
-  // Write enabled slices
-  always_ff @(posedge clk) begin
-    for (int slice = 0; slice < WRITE_EN_W; slice++) begin
-      if (write_enable[slice]) begin
-        memory[write_address][slice*SLICE_W+:SLICE_W] <= write_data[slice*SLICE_W+:SLICE_W];
+  if (MACROS) begin : g_macro
+    gx_ram_1r1w_macro #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH),
+        .WRITE_EN_W(WRITE_EN_W)
+    ) u_macro (
+        .clk(clk),
+        .read_enable(read_enable),
+        .read_address(read_address),
+        .read_data(read_data),
+        .write_enable(write_enable),
+        .write_address(write_address),
+        .write_data(write_data)
+    );
+  end else begin : g_flops
+    // The array and read_data start unknown and are never reset. No caller may
+    // depend on their contents before they are written.
+    logic [WIDTH-1:0] memory[DEPTH];
+
+    // Write enabled slices
+    always_ff @(posedge clk) begin
+      for (int slice = 0; slice < WRITE_EN_W; slice++) begin
+        if (write_enable[slice]) begin
+          memory[write_address][slice*SLICE_W+:SLICE_W] <= write_data[slice*SLICE_W+:SLICE_W];
+        end
       end
     end
-  end
 
-  // A read of the address written in the same cycle returns the old data.
-  always_ff @(posedge clk) begin
-    if (read_enable) begin
-      read_data <= memory[read_address];
+    // A read of the address written in the same cycle returns the old data.
+    always_ff @(posedge clk) begin
+      if (read_enable) begin
+        read_data <= memory[read_address];
+      end
     end
   end
 

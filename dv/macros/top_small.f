@@ -1,0 +1,2 @@
+-f dv/macros/macros.f
+-f dv/tb/top_small.f
