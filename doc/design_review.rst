@@ -88,7 +88,9 @@ yet.
      - Banks arbitrate by weighted round robin, a fill or replay counts as a
        grant of the host that missed, and table reads are charged to that
        host on the near channel. The class limiter paces issue.
-     - Open: the isolation target is not measured yet
+     - ``gx_top_isolation_large``: victims keep 94 to 98% of their demand and
+       of their near-channel reads, and the class share holds. Their latency
+       rises 21 to 27%, above the 15% target (see known issues).
    * - 9
      - At a short epoch and a one-eighth share, eight epochs carry too few
        promotions for the Zipf target.
@@ -102,13 +104,16 @@ yet.
      - Medium
      - A candidate qualifies when its count, scaled to the elapsed part of the
        epoch, reaches the threshold.
-     - Open: the hot-page tracker is not built
+     - ``gx_tiering_tb`` checks qualification early and late in the epoch
+       against its model, and ``gx_top_tiering_large`` promotes during the
+       epoch
    * - 11
      - With the bank taken from the low table-line bits, consecutive hot pages
        load one bank and cap translation.
      - Medium
      - The bank is the XOR of table-line bits [1:0], [3:2] and [5:4].
-     - Open: translation throughput is not measured yet
+     - ``gx_top_throughput_large``: 4.00 translations per cycle on hits spread
+       over the four banks
    * - 12
      - A pool larger than the far frame count maps two pages to one far frame
        at table-init.
