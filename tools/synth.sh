@@ -8,7 +8,7 @@ rm -f "$out/summary.txt"
 "${SYNTH:-gatesyn}" "$(dirname "$0")/synth.tcl" 2>&1 | tee "$out/synth.log"
 
 # Add the slack of the layout estimate (note FLOW-040) to the summary
-note=$(grep -m 1 'FLOW-040' "$out/synth.log" || true)
+note=$(grep -m 1 '\[FLOW-040\]' "$out/synth.log" || true)
 if [[ $note =~ met\ with\ (-?[0-9.]+)\ ps ]]; then
   slack=${BASH_REMATCH[1]}
 elif [[ $note =~ missed\ by\ (-?[0-9.]+)\ ps ]]; then
@@ -25,3 +25,9 @@ printf '%-30s %s ps\n' 'worst setup slack, estimate' "$slack" >>"$out/summary.tx
 
 echo "== synth: summary ($out/summary.txt)"
 sed 's/^/   /' "$out/summary.txt"
+
+# Fail when the estimate misses the clock
+if [[ $slack == -* ]]; then
+  echo "error: the clock is missed by ${slack#-} ps by the estimate of the layout" >&2
+  exit 1
+fi
