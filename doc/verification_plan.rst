@@ -140,6 +140,21 @@ migration has completed, the test makes the page unique by writing it, then
 searches the destination tier for the one frame that holds every known line,
 checks that no other page has that frame, and records it.
 
+For tests that sample every far access and know where every page lives, the
+model also counts far accesses as the hot-page tracker does. It keeps the
+count-min sketch of each far channel, and the histogram and candidate table of
+each host, and moves them to the finished epoch when the test sees ``EPOCH``
+advance. From the finished histogram and the headroom it gives the value that
+``HOST_THRESHOLD`` must read.
+
+While the policy engine runs, the tests read ``HOST_NEAR_OCCUPANCY`` of every
+host every few hundred cycles (once an epoch in ``zipf``) and hand it to the
+model. A host may be over its
+cap only after a cut, and only while falling. A cut host is never demoted below
+its cap, and a host within its cap loses near frames only through its own
+commands, or through its own swaps down to its reservation when the test
+expects it to swap.
+
 .. list-table:: What is checked where
    :header-rows: 1
    :widths: 35 65
@@ -160,9 +175,10 @@ checks that no other page has that frame, and records it.
      - Reference model at quiescence, on the table read through the backdoor
        after a sweep of the remap cache
    * - Near occupancy never over the cap (except falling after a cut), never
-       demoted below the reservation, never lost without a command or a cut,
-       equal to ``HOST_NEAR_OCCUPANCY``
-     - Reference model and ``check_quiescent``
+       demoted below the reservation, never lost without a command, a cut or
+       a swap of the host itself, equal to ``HOST_NEAR_OCCUPANCY``
+     - Reference model and ``check_quiescent``, and while traffic runs in
+       ``tiering``, ``zipf`` and the cut of ``corners``
    * - Credits, response credits, flush and reset behaviour at the host port
      - Host agent
    * - AXI4 rules and reset behaviour of the channels
@@ -261,6 +277,29 @@ from the test name. Random stimulus comes from ``$urandom`` of that seed.
    * - ``init_state``
      - Reset, bring-up, traffic and a migration. Run it with the simulator's
        random initial state for the block.
+   * - ``tiering``
+     - Every far access sampled, one at a time on pages below 1,024: the
+       histograms of two epochs of random counts and of an empty epoch, bin by
+       bin, with ``HOST_THRESHOLD`` for headrooms set by caps and another
+       host's reservation, and ``SAMPLE_DROPS`` at 0; 700 reads of one page
+       at one sample in four; the candidate table filled and replaced in a
+       known order, then promoted in full. Promotion by a host with budget and
+       headroom, none without either, at most the cap, at most one a host per
+       epoch with a budget of one, and pinned pages left in place. Swaps at the
+       cap with the cold scanner running, none below the reservation or with
+       a budget of one, and no other host's page demoted
+   * - ``zipf``
+     - Zipf 0.99 reads with automatic promotion, and the share of reads
+       served from the near tier after eight epochs, counted at the near
+       channels. Large build only. It runs two hosts of 1,024 pages by
+       default and every host with 65,536 pages with ``+zipf_full``
+   * - ``isolation``
+     - Large build only. Victims' bandwidth and latency under an aggressor,
+       their share of the near channels and the class share, as described in
+       `Performance tests`_
+   * - ``throughput``
+     - Large build only. Sustained translation rate on remap-cache hits, as
+       described in `Performance tests`_
 
 Requirement corner cases
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -288,9 +327,10 @@ Requirement corner cases
        out, and other hosts keep running.
    * - A quota cut below current occupancy
      - ``corners``
-     - A host holds four near pages when its cap is cut to two, with a
-       reservation of one. Its occupancy must fall to two and no further, and
-       the other host's page stays.
+     - A host holds four near pages that no request touches when its cap is
+       cut to two, with a reservation of one, and the cold scanner runs. Its
+       occupancy must fall to two and no further, and the other host's page
+       stays.
    * - A host port flushed while its page migrates
      - ``corners``, ``flush``
      - The owner writes its page during slow copies and is flushed; the
@@ -336,15 +376,22 @@ Design review findings
      - ``review``
      - With an MSHR quota of one, a write parks behind a slow miss, a pin
        fills its line, and the host reads the line back
-   * - 8, 11
-     - none yet
-     - The isolation target and translation throughput are not measured yet
+   * - 8
+     - ``isolation``
+     - An aggressor misses over 2^20 pages at full rate while seven victims
+       read at half rate. The victims' bandwidth, latency and near-channel
+       reads, and the class share, are measured.
+   * - 11
+     - ``throughput``
+     - Hits spread over the four banks by the bank hash reach four
+       translations per cycle at the AXI ports
    * - 9
-     - ``dfq``
-     - Spill and refill of the deferred-free queue
+     - ``dfq``, ``zipf``
+     - Spill and refill of the deferred-free queue. The Zipf run sets the
+       epoch long enough for eight epochs to copy its hot set twice
    * - 10
-     - none
-     - The hot-page tracker is not built
+     - ``tiering``
+     - Hot pages must be promoted within the first epoch of their traffic
    * - 12
      - ``regs``
      - Table-init of an oversize pool is refused and writes nothing
@@ -372,6 +419,73 @@ Design review findings
      - ``review``, ``flush``
      - A host returning 2% of its credits while epochs must advance and another
        host's pin completes
+
+Performance tests
+~~~~~~~~~~~~~~~~~
+
+Both tests measure at the ports of the block. A class transfer is an AR or AW
+whose ID is one of the top 32 tracker IDs of its channel (224 to 255), and
+every other AR or AW is a host access.
+
+``isolation`` makes host 0 the aggressor, with a pool range and one extent of
+2^20 pages, eight times the remap cache in table lines. Each of the seven
+victims reads at random over eight of its pages at half rate, that is, it sends
+a request with probability 0.5 in every cycle in which it holds a credit. The
+eight pages are two per bank and two per channel. Four of them are pinned to
+near during set-up, and the test pins more until the near pages are even
+between the near channels. Every host has weight 1 and the class share is 512,
+the default.
+
+The victims are measured alone and then with the aggressor reading at random
+over its whole range at full rate, each time over a window that follows 10,000
+cycles of warm-up. The window is 20,000 cycles in ``make test``. The
+requirement's 200,000 cycles are run with ``+window=200000``, which
+``gx_top_isolation_full_large`` in ``dv/tests/top.list`` passes. That run takes
+about five minutes.
+
+.. list-table:: Isolation checks
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Limit
+   * - Reads delivered to each victim in the window, against its demand of 0.5
+       per cycle, with and without the aggressor
+     - At least 90%
+   * - Mean read latency of each victim, from the cycle its request is
+       accepted to the cycle of its response
+     - At most 15% above the run without the aggressor
+   * - Host reads of each victim on each near channel with the aggressor,
+       against its demand there (0.125 per cycle)
+     - At least 90%
+   * - Class transfers in every 4,096-cycle window of every channel and
+       direction
+     - At most ``CLASS_SHARE``
+   * - Table reads on each near channel with the aggressor
+     - At least one, so that the aggressor does miss
+
+After the two windows, the share is lowered to 256, which the aggressor's table
+reads alone would exceed, and eight spare victim pages are pinned to near with
+eight commands in flight, so that copy reads, copy writes and table reads all
+meet the limiter. Each share is checked from one whole window after it is
+written, because the interface specification does not define the limiter's
+history across a change. The test also prints, for each channel, the read
+rates of the victims, the aggressor and the table, and the victims' mean
+latency with the part of it that precedes the AR.
+
+``throughput`` gives host h the 16 pages of its table line h mod 4, so that
+hosts h and h + 4 share bank h mod 4 (the bank hash of design review finding
+11). Each host pins pages of that line until each near channel holds one, and
+then streams at full rate over one page on each channel, reading even lines
+and writing odd ones, so that no two accesses to one line are ever in flight
+together. When each bank translates one request per cycle, every channel
+carries half an AR and half an AW per cycle, so the channels are never the
+limit. After the table lines are warm and 2,000 cycles of streaming, the test
+counts the host AR and AW handshakes over 10,000 cycles. Each of the four banks
+translates at most one request per cycle, so four per cycle is the most, and
+the test requires at least 3.92, which allows a bank queue to run empty in 2% of
+the cycles. It also requires that no class transfer appears in the window,
+which shows that every request hit.
 
 Cover points
 ------------
@@ -439,6 +553,11 @@ summary line.
    * - ``review.read_behind_delayed_writeback``,
        ``review.held_write_under_aggressor``
      - Design review findings 1 and 2
+   * - ``tracker.histogram_exact``
+     - Histograms of two epochs matched the model bin by bin
+   * - ``policy.promotion``, ``policy.swap``
+     - Every hot page of a host with room promoted, and a hot page swapped in
+       at the cap
 
 Status
 ------
@@ -468,13 +587,33 @@ self-tests also pass on Verilator, on both builds.
      - pass
      - pass
      - Worst hit path 11 cycles, worst response path 4 cycles
-   * - ``corners``
+   * - ``corners``, ``tiering``
+     - pass
+     - pass
+     -
+   * - ``isolation``
      - fail
+     - not run
+     - Victims get 94.2 to 97.6% of their demand, but their mean read latency
+       rises 20.7 to 26.9% (target 15%). Over 200,000 cycles the figures are
+       95.5 to 97.1% and 22.2 to 25.0%. The near-channel reads and the class
+       share are met.
+   * - ``throughput``
+     - pass
+     - not run
+     - 4.00 translations per cycle, 1.00 on each bank
+   * - ``zipf``
      - fail
-     - After the cap of a host is cut from 4 to 2, its occupancy stays at 4,
-       because automatic demotion is not built yet.
+     - not run
+     - 72.1% of reads served from near after eight epochs at the reduced
+       size, target 85%
 
-The isolation target (findings 8 and 11) and the Zipf target (findings 9 and
-10) have no test yet. ``init_state`` on both builds and ``reset`` on the large
-build also pass from a random initial state of the block, run by hand with the
-simulator's random-state option, which the test runner does not pass yet.
+The Zipf target was also measured at full size for one host
+(``+zipf_full +zipf_hosts=1``: 65,536 pages, a cap of 32,768, epochs of 2^18
+cycles). After eight epochs it held 7,144 near pages and served 73.4% of its
+reads from near, against 85%. The run takes about 2.4 million cycles and 9
+minutes. The full size with all eight hosts needs epochs of 2^21 cycles, about
+19 million cycles in all, and has not been run. ``init_state`` on both
+builds and ``reset`` on the large build also pass from a random initial state of
+the block, run by hand with the simulator's random-state option, which the test
+runner does not pass yet.

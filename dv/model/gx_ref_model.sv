@@ -11,6 +11,14 @@ package gx_ref_pkg;
 
   localparam int unsigned TLINE_ENTRIES = GX_ENTRIES_PER_TLINE;
 
+  // Hot-page tracker sizes of both builds
+  localparam int unsigned SKETCH_ROWS = 4;
+  localparam int unsigned SKETCH_COLS = 1024;
+  localparam int unsigned SKETCH_COL_W = 10;
+  localparam int unsigned SKETCH_MAX = (1 << GX_SKETCH_W) - 1;
+  localparam int unsigned HIST_MAX = (1 << GX_HIST_W) - 1;
+  localparam int unsigned HOT_CANDIDATES = 64;
+
   // Memory location of one line
   typedef struct {
     int unsigned channel;
@@ -43,6 +51,28 @@ package gx_ref_pkg;
     int unsigned host;
     hline_t line_addr;
   } shadow_t;
+
+  typedef struct {
+    bit valid;
+    longint unsigned page;
+    int unsigned estimate;
+  } hot_entry_t;
+
+  function automatic logic [SKETCH_COL_W-1:0] rotate_column(logic [SKETCH_COL_W-1:0] value,
+                                                            int unsigned amount);
+    int unsigned shift = amount % SKETCH_COL_W;
+    return (value << shift) | (value >> (SKETCH_COL_W - shift));
+  endfunction
+
+  // Sketch column of a pool page in one row
+  function automatic int unsigned sketch_column(longint unsigned page, int unsigned row);
+    logic [SKETCH_COL_W-1:0] low = page[9:0];
+    logic [SKETCH_COL_W-1:0] middle = page[19:10];
+    logic [SKETCH_COL_W-1:0] high = SKETCH_COL_W'(page[28:20]);
+    logic [SKETCH_COL_W-1:0] column;
+    column = low ^ rotate_column(middle, row) ^ rotate_column(high, 3 * row);
+    return 32'(column);
+  endfunction
 
   // Pseudo-random content of a line nobody has written
   function automatic line_t fill_pattern(int unsigned channel, caddr_t caddr,
@@ -115,7 +145,9 @@ package gx_ref_pkg;
     int unsigned generation;
     bit preloaded[longint unsigned];
 
-    // Host lines and requests
+    // Host lines and requests. Long read-only runs keep only written lines, which leaves lines
+    // that were only read out of the placement check.
+    bit keep_read_lines;
     shadow_t shadow[longint unsigned];
     logic [1:0] poisoned[longint unsigned];
     pending_t pending[int unsigned];
@@ -124,6 +156,24 @@ package gx_ref_pkg;
     longint unsigned last_occupancy[GX_MAX_HOSTS];
     bit cut_pending[GX_MAX_HOSTS];
     int unsigned forced_demotions[GX_MAX_HOSTS];
+
+    // Hosts whose swaps may take them below an earlier occupancy, but not below the reservation
+    bit swaps_allowed[GX_MAX_HOSTS];
+
+    // Occupancy seen by the sampler, and demotions that commands may still commit
+    longint unsigned sampled_occupancy[GX_MAX_HOSTS];
+    bit sampled[GX_MAX_HOSTS];
+    int unsigned commanded_demotions[GX_MAX_HOSTS];
+    longint unsigned occupancy_samples;
+
+    // Hot-page tracker, fed by every far access while the test knows every page's place
+    bit track_far;
+    int unsigned sketch[GX_MAX_CHANS][SKETCH_ROWS][SKETCH_COLS];
+    int unsigned hist_current[GX_MAX_HOSTS][GX_HIST_BINS];
+    int unsigned hist_finished[GX_MAX_HOSTS][GX_HIST_BINS];
+    hot_entry_t hot[GX_MAX_HOSTS][HOT_CANDIDATES];
+    longint unsigned far_samples;
+    longint unsigned tied_replacements;
 
     // Statistics
     longint unsigned requests;
@@ -137,6 +187,7 @@ package gx_ref_pkg;
       this.near_chans = near_chans;
       this.far_chans = far_chans;
       identity_map = 1'b0;
+      keep_read_lines = 1'b1;
       generation = 0;
       clear_config();
     endfunction
@@ -159,11 +210,17 @@ package gx_ref_pkg;
         last_occupancy[host] = 0;
         cut_pending[host] = 1'b0;
         forced_demotions[host] = 0;
+        sampled_occupancy[host] = 0;
+        sampled[host] = 1'b0;
+        commanded_demotions[host] = 0;
+        swaps_allowed[host] = 1'b0;
         for (int index = 0; index < GX_MAX_EXTENTS; index++) begin
           extent[host][index] = '{0, 0, 0};
         end
       end
       place.delete();
+      track_far = 1'b0;
+      clear_tracker(1'b1);
     endfunction
 
     function int unsigned channels();
@@ -344,6 +401,7 @@ package gx_ref_pkg;
         entry.status = GX_STATUS_ADDR_ERROR;
       end else if (is_poisoned(key, request.op)) begin
         entry.status = GX_STATUS_MEM_ERROR;
+        if (track_far) sample_far(host, request.line_addr);
         if (request.op == GX_OP_WRITE) begin
           line = shadow_of(host, request.line_addr);
           line.known &= ~request.strb;
@@ -351,7 +409,12 @@ package gx_ref_pkg;
         end
       end else begin
         entry.status = GX_STATUS_OKAY;
-        line = shadow_of(host, request.line_addr);
+        if (track_far) sample_far(host, request.line_addr);
+        if (request.op == GX_OP_READ && !keep_read_lines && !shadow.exists(key)) begin
+          line = initial_line(host, request.line_addr);
+        end else begin
+          line = shadow_of(host, request.line_addr);
+        end
         if (request.op == GX_OP_WRITE) begin
           line.data = merge_bytes(line.data, request.data, request.strb);
           line.known |= request.strb;
@@ -572,9 +635,14 @@ package gx_ref_pkg;
                   reserve[host])
           ));
           void'(expect_true(
-              asked || previous > cap[host],
+              asked || swaps_allowed[host] || previous > cap[host],
               $sformatf(
                   "%s: host %0d lost %0d near frames within its cap", when, host, lost)
+          ));
+          void'(expect_true(
+              asked || swaps_allowed[host] || now >= cap[host] || previous <= cap[host],
+              $sformatf(
+                  "%s: host %0d demoted to %0d, below its cut cap %0d", when, host, now, cap[host])
           ));
         end
         forced_demotions[host] = 0;
@@ -584,13 +652,183 @@ package gx_ref_pkg;
 
     function void on_quota(int unsigned host, longint unsigned reserve_value,
                            longint unsigned cap_value);
-      if (cap_value < last_occupancy[host]) cut_pending[host] = 1'b1;
+      if (cap_value < last_occupancy[host] || (sampled[host] && cap_value < sampled_occupancy[host]))
+        cut_pending[host] = 1'b1;
       reserve[host] = reserve_value;
       cap[host] = cap_value;
     endfunction
 
     function void on_forced_demotion(int unsigned host);
       forced_demotions[host]++;
+    endfunction
+
+    // A DEMOTE or PIN to far that the occupancy sampler may see commit later
+    function void on_commanded_demotion(int unsigned host);
+      commanded_demotions[host]++;
+    endfunction
+
+    // Quota rules on occupancy read while traffic and migrations run. Over its cap a host only
+    // falls, and never below the cap. Below it a host falls only through its own commands, or
+    // through swaps that keep it at or above its reservation.
+    function void check_occupancy(string when, int unsigned host, longint unsigned now);
+      longint unsigned previous = sampled[host] ? sampled_occupancy[host] : last_occupancy[host];
+      bit over = now > cap[host];
+      occupancy_samples++;
+      if (over) begin
+        void'(expect_true(
+            cut_pending[host] && now <= previous,
+            $sformatf(
+                "%s: host %0d holds %0d near frames, cap %0d, %0d before",
+                when,
+                host,
+                now,
+                cap[host],
+                previous)
+        ));
+      end
+      if (now < previous) begin
+        longint unsigned lost = previous - now;
+        longint unsigned asked = 64'(commanded_demotions[host]);
+        commanded_demotions[host] = (asked > lost) ? 32'(asked - lost) : 0;
+        if (asked < lost) begin
+          if (previous > cap[host]) begin
+            void'(expect_true(
+                now >= cap[host] || (swaps_allowed[host] && now >= reserve[host]),
+                $sformatf(
+                    "%s: host %0d demoted from %0d to %0d, below its cap %0d",
+                    when,
+                    host,
+                    previous,
+                    now,
+                    cap[host])
+            ));
+          end else begin
+            void'(expect_true(
+                swaps_allowed[host] && now >= reserve[host],
+                $sformatf(
+                    "%s: host %0d lost near frames within its cap (%0d to %0d, reservation %0d)",
+                    when,
+                    host,
+                    previous,
+                    now,
+                    reserve[host])
+            ));
+          end
+        end
+      end
+      if (!over) cut_pending[host] = 1'b0;
+      sampled_occupancy[host] = now;
+      sampled[host] = 1'b1;
+    endfunction
+
+    // Headroom as the policy engine and the commands define it, from the occupancy, the
+    // migrations to near in flight and the free near frames
+    function longint unsigned headroom(int unsigned host, longint unsigned occupancy[GX_MAX_HOSTS],
+                                       longint unsigned to_near[GX_MAX_HOSTS],
+                                       longint unsigned free_near);
+      longint used = longint'(occupancy[host] + to_near[host]);
+      longint by_cap = longint'(cap[host]) - used;
+      longint kept = 0;
+      longint by_frames;
+      for (int other = 0; other < int'(hosts); other++) begin
+        longint held = longint'(occupancy[other] + to_near[other]);
+        if (other == host) continue;
+        if (longint'(reserve[other]) > held) kept += longint'(reserve[other]) - held;
+      end
+      by_frames = longint'(free_near) - kept;
+      if (by_cap < 0) by_cap = 0;
+      if (by_frames < 0) by_frames = 0;
+      return longint'(by_cap < by_frames ? by_cap : by_frames);
+    endfunction
+
+    // Threshold of the next epoch: the smallest bin of the finished epoch within the headroom
+    function int unsigned threshold(int unsigned host, longint unsigned room);
+      for (int bin = 0; bin < GX_HIST_BINS; bin++) begin
+        if (64'(hist_finished[host][bin]) <= room) return bin;
+      end
+      return GX_HIST_BINS;
+    endfunction
+
+    function void clear_tracker(bit with_finished);
+      for (int channel = 0; channel < GX_MAX_CHANS; channel++) begin
+        for (int row = 0; row < SKETCH_ROWS; row++) begin
+          for (int column = 0; column < SKETCH_COLS; column++) sketch[channel][row][column] = 0;
+        end
+      end
+      for (int host = 0; host < GX_MAX_HOSTS; host++) begin
+        for (int bin = 0; bin < GX_HIST_BINS; bin++) begin
+          hist_current[host][bin] = 0;
+          if (with_finished) hist_finished[host][bin] = 0;
+        end
+        for (int index = 0; index < HOT_CANDIDATES; index++) hot[host][index] = '{0, 0, 0};
+      end
+    endfunction
+
+    // At an epoch advance the histograms move to the finished epoch and the rest starts over
+    function void on_epoch_advance();
+      hist_finished = hist_current;
+      clear_tracker(1'b0);
+    endfunction
+
+    // A sampled far access of a host line, with every access sampled
+    function void sample_far(int unsigned host, hline_t line_addr);
+      longint unsigned page;
+      place_t where;
+      if (!translate(host, line_addr, page)) return;
+      where = place_of(page);
+      if (where.tier != GX_TIER_FAR) return;
+      on_sample(host, page, int'(where.frame % 64'(far_chans)));
+    endfunction
+
+    function void on_sample(int unsigned host, longint unsigned page, int unsigned channel);
+      int unsigned estimate = SKETCH_MAX;
+      int found = -1;
+      int free_entry = -1;
+      int lowest = -1;
+      int unsigned tied = 0;
+      far_samples++;
+
+      // Count the page in every row and take the smallest counter
+      for (int row = 0; row < SKETCH_ROWS; row++) begin
+        int unsigned column = sketch_column(page, row);
+        if (sketch[channel][row][column] < SKETCH_MAX) sketch[channel][row][column]++;
+        if (sketch[channel][row][column] < estimate) estimate = sketch[channel][row][column];
+      end
+
+      // Count the sample in the bin whose power of two it reached
+      for (int bin = 0; bin < GX_HIST_BINS; bin++) begin
+        if (estimate == (1 << bin) && hist_current[host][bin] < HIST_MAX) hist_current[host][bin]++;
+      end
+
+      // Update the candidate table
+      for (int index = 0; index < HOT_CANDIDATES; index++) begin
+        if (hot[host][index].valid && hot[host][index].page == page) found = index;
+        if (!hot[host][index].valid && free_entry < 0) free_entry = index;
+        if (hot[host][index].valid &&
+            (lowest < 0 || hot[host][index].estimate < hot[host][lowest].estimate)) begin
+          lowest = index;
+        end
+      end
+      if (found >= 0) begin
+        hot[host][found].estimate = estimate;
+      end else if (free_entry >= 0) begin
+        hot[host][free_entry] = '{1'b1, page, estimate};
+      end else if (estimate > hot[host][lowest].estimate) begin
+        // The victim among equal estimates depends on entry numbering, which tests avoid
+        for (int index = 0; index < HOT_CANDIDATES; index++) begin
+          if (hot[host][index].estimate == hot[host][lowest].estimate) tied++;
+        end
+        if (tied > 1) tied_replacements++;
+        hot[host][lowest] = '{1'b1, page, estimate};
+      end
+    endfunction
+
+    // Tell whether a page is in its host's candidate table
+    function bit is_candidate(int unsigned host, longint unsigned page);
+      for (int index = 0; index < HOT_CANDIDATES; index++) begin
+        if (hot[host][index].valid && hot[host][index].page == page) return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
   endclass

@@ -1,6 +1,8 @@
 // Register layer
 
 package gx_tb_regs_pkg;
+  import gx_pkg::GX_HIST_BINS;
+  import gx_tb_pkg::TB_HOSTS;
 
   typedef logic [15:0] reg_addr_t;
 
@@ -28,6 +30,7 @@ package gx_tb_regs_pkg;
   localparam reg_addr_t CREDIT_TIMEOUT = 16'h006C;
   localparam reg_addr_t SCAN_INTERVAL = 16'h0070;
   localparam reg_addr_t SAMPLE_LOG2 = 16'h0074;
+  localparam reg_addr_t POLICY_CTRL = 16'h0078;
   localparam reg_addr_t CMD_PAGE = 16'h0080;
   localparam reg_addr_t CMD_TARGET = 16'h0084;
   localparam reg_addr_t CMD_RESERVE = 16'h0088;
@@ -40,6 +43,7 @@ package gx_tb_regs_pkg;
   localparam reg_addr_t FAULT_INFO_LO = 16'h00A4;
   localparam reg_addr_t FAULT_INFO_HI = 16'h00A8;
   localparam reg_addr_t FAULT_LOST = 16'h00AC;
+  localparam reg_addr_t SAMPLE_DROPS = 16'h00B0;
 
   // Per-host status, host h at 0x0200 + 0x10 * h
   localparam reg_addr_t HOST_STATUS_BASE = 16'h0200;
@@ -48,6 +52,16 @@ package gx_tb_regs_pkg;
   localparam reg_addr_t HOST_RESERVATION = 16'h4;
   localparam reg_addr_t HOST_CAP = 16'h8;
   localparam reg_addr_t HOST_BUDGET_LEFT = 16'hC;
+
+  // Per-host policy, host h at 0x0300 + 0x10 * h
+  localparam reg_addr_t HOST_POLICY_BASE = 16'h0300;
+  localparam reg_addr_t HOST_POLICY_STRIDE = 16'h0010;
+  localparam reg_addr_t HOST_THRESHOLD = 16'h0;
+
+  // Histogram of the finished epoch, host h bin b at 0x0400 + 0x40 * h + 0x4 * b
+  localparam reg_addr_t HIST_BASE = 16'h0400;
+  localparam reg_addr_t HIST_HOST_STRIDE = 16'h0040;
+  localparam reg_addr_t HIST_BIN_STRIDE = 16'h0004;
 
   // Per-host configuration, host h at 0x1000 + 0x100 * h
   localparam reg_addr_t HOST_CONFIG_BASE = 16'h1000;
@@ -82,10 +96,21 @@ package gx_tb_regs_pkg;
   localparam int unsigned CMD_TARGET_TIER = 8;
   localparam int unsigned CMD_ID_SHIFT = 8;
   localparam int unsigned QUEUE_CMD_OVERFLOW = 31;
+  localparam int unsigned POLICY_PROMOTE = 0;
+  localparam int unsigned POLICY_SWAP = 1;
+  localparam logic [31:0] THRESHOLD_NONE = 32'h10;
   localparam int unsigned VALID_BIT = 31;
 
   localparam logic [31:0] BUILD_LARGE = 32'h0000_0228;
   localparam logic [31:0] BUILD_SMALL = 32'h0000_0112;
+
+  function automatic reg_addr_t host_threshold(int unsigned host);
+    return HOST_POLICY_BASE + reg_addr_t'(host) * HOST_POLICY_STRIDE + HOST_THRESHOLD;
+  endfunction
+
+  function automatic reg_addr_t hist_reg(int unsigned host, int unsigned bin);
+    return HIST_BASE + reg_addr_t'(host) * HIST_HOST_STRIDE + reg_addr_t'(bin) * HIST_BIN_STRIDE;
+  endfunction
 
   // Register values after reset, and what each register keeps on a write
   typedef struct {
@@ -95,7 +120,22 @@ package gx_tb_regs_pkg;
     logic [31:0] write_mask;
   } reg_info_t;
 
-  localparam int unsigned CONFIG_REGS = 15;
+  // Global registers with reset checks, then the histogram of every host of the build. Writes
+  // leave read-only and read-count registers alone, so their write mask is empty. HOST_THRESHOLD
+  // is not listed, because it does not reset to 0.
+  localparam int unsigned GLOBAL_CONFIG_REGS = 17;
+  localparam int unsigned CONFIG_REGS = GLOBAL_CONFIG_REGS + TB_HOSTS * GX_HIST_BINS;
+
+  function automatic reg_info_t hist_info(int unsigned index);
+    reg_info_t   info = '{16'h0, "", 32'h0, 32'h0};
+    int unsigned host = (index - GLOBAL_CONFIG_REGS) / GX_HIST_BINS;
+    int unsigned bin = (index - GLOBAL_CONFIG_REGS) % GX_HIST_BINS;
+    if (index < GLOBAL_CONFIG_REGS || index >= CONFIG_REGS) return info;
+    info.addr = hist_reg(host, bin);
+    info.name = $sformatf("HIST[%0d][%0d]", host, bin);
+    return info;
+  endfunction
+
   function automatic reg_info_t config_reg(int unsigned index);
     case (index)
       0: return '{CTRL, "CTRL", 32'h0, 32'h1};
@@ -113,7 +153,9 @@ package gx_tb_regs_pkg;
       12: return '{CREDIT_TIMEOUT, "CREDIT_TIMEOUT", 32'h0, 32'hFFFF_FFFF};
       13: return '{SCAN_INTERVAL, "SCAN_INTERVAL", 32'h0, 32'hFFFF};
       14: return '{SAMPLE_LOG2, "SAMPLE_LOG2", 32'h0, 32'hF};
-      default: return '{16'h0, "", 32'h0, 32'h0};
+      15: return '{POLICY_CTRL, "POLICY_CTRL", 32'h0, 32'h3};
+      16: return '{SAMPLE_DROPS, "SAMPLE_DROPS", 32'h0, 32'h0};
+      default: return hist_info(index);
     endcase
   endfunction
 

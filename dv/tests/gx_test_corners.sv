@@ -219,7 +219,8 @@ module gx_test_corners;
     env.learn_frame(host, page, GX_TIER_NEAR);
   endtask
 
-  // A cap cut below the occupancy is met by demoting that host only, down to its cap
+  // A cap cut below the occupancy is met by demoting that host only, down to its cap. Cap
+  // demotions take cold candidates, so the cold scanner runs through the cut.
   task automatic quota_cut();
     int unsigned host = 3 % HOSTS;
     int unsigned other = (host + 1) % HOSTS;
@@ -250,6 +251,9 @@ module gx_test_corners;
     env.reg_read(host_status(host, HOST_NEAR_OCCUPANCY), occupancy);
     env.reg_read(host_status(other, HOST_NEAR_OCCUPANCY), other_before);
     void'(expect_true(occupancy == 4, $sformatf("occupancy %0d before the cut", occupancy)));
+    model.check_occupancy("before the cut", host, occupancy);
+    if (other != host) model.check_occupancy("before the cut", other, other_before);
+    env.reg_write(SCAN_INTERVAL, 64);
     env.command(OP_QUOTA, 0, host, GX_TIER_NEAR, 1, 2, 0, status);
     expect_status(status, CPL_DONE, "QUOTA cut below the occupancy");
     cover_hit("quota.cut_below_occupancy");
@@ -260,6 +264,8 @@ module gx_test_corners;
       env.cycles(1 << setup.epoch_log2);
       env.reg_read(host_status(host, HOST_NEAR_OCCUPANCY), occupancy);
       env.reg_read(host_status(other, HOST_NEAR_OCCUPANCY), other_occupancy);
+      model.check_occupancy("during the cut", host, occupancy);
+      if (other != host) model.check_occupancy("during the cut", other, other_occupancy);
       if (occupancy < lowest) lowest = occupancy;
       void'(expect_true(occupancy <= lowest, "occupancy rose while over the cap"));
       if (other != host) begin
@@ -269,7 +275,9 @@ module gx_test_corners;
     void'(expect_true(occupancy == 2, $sformatf("occupancy %0d after the cut to 2", occupancy)));
     env.cycles(4 << setup.epoch_log2);
     env.reg_read(host_status(host, HOST_NEAR_OCCUPANCY), occupancy);
+    model.check_occupancy("after the cut", host, occupancy);
     void'(expect_true(occupancy == 2, $sformatf("occupancy went on to %0d", occupancy)));
+    env.reg_write(SCAN_INTERVAL, 0);
     env.wait_idle(200_000, "traffic during the cut");
 
     // Find where the pages went, after making each unique

@@ -131,7 +131,11 @@ module gx_test_regs;
 
     // Holes and the registers of hosts the build does not have
     expect_unmapped(16'h0024);
-    expect_unmapped(16'h00B0);
+    expect_unmapped(16'h00B4);
+    if (TB_CFG.hosts < 8) begin
+      expect_unmapped(16'(16'h0300 + 16'h10 * TB_CFG.hosts));
+      expect_unmapped(16'(16'h0400 + 16'h40 * TB_CFG.hosts));
+    end
     expect_unmapped(16'h0100);
     expect_unmapped(host_config(0, 16'h20));
     expect_unmapped(extent_reg(0, TB_CFG.extents, EXT_PAGE_COUNT));

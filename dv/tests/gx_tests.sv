@@ -17,6 +17,10 @@ module gx_tests;
   gx_test_commands u_commands ();
   gx_test_dfq u_dfq ();
   gx_test_init_state u_init_state ();
+  gx_test_tiering u_tiering ();
+  gx_test_zipf u_zipf ();
+  gx_test_isolation u_isolation ();
+  gx_test_throughput u_throughput ();
 
   initial begin
     string name;
@@ -37,6 +41,10 @@ module gx_tests;
       "commands": u_commands.run();
       "dfq": u_dfq.run();
       "init_state": u_init_state.run();
+      "tiering": u_tiering.run();
+      "zipf": u_zipf.run();
+      "isolation": u_isolation.run();
+      "throughput": u_throughput.run();
       default: begin
         fail($sformatf("no test named '%s'", name));
         tb.finish_test();

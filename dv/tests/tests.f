@@ -12,4 +12,8 @@ dv/tests/gx_test_latency.sv
 dv/tests/gx_test_commands.sv
 dv/tests/gx_test_dfq.sv
 dv/tests/gx_test_init_state.sv
+dv/tests/gx_test_tiering.sv
+dv/tests/gx_test_zipf.sv
+dv/tests/gx_test_isolation.sv
+dv/tests/gx_test_throughput.sv
 dv/tests/gx_tests.sv

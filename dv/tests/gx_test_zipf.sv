@@ -1,0 +1,291 @@
+// Share of Zipf reads served from the near tier
+
+// Page and line numbers mix 32- and 64-bit integers on purpose.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
+module gx_test_zipf;
+  import gx_pkg::*;
+  import gx_check_pkg::*;
+  import gx_ref_pkg::*;
+  import gx_tb_pkg::*;
+  import gx_tb_env_pkg::*;
+  import gx_tb_regs_pkg::*;
+
+  localparam int unsigned HOSTS = TB_HOSTS;
+  localparam real ZIPF_EXPONENT = 0.99;
+  localparam real NEAR_TARGET = 0.85;
+  localparam int unsigned WARM_EPOCHS = 8;
+
+  // What a run measures, and how the block is set up for it
+  typedef struct {
+    int unsigned hosts;
+    longint unsigned pages;
+    longint unsigned cap;
+    int unsigned budget;
+    int unsigned epoch_log2;
+    int unsigned sample_log2;
+    int unsigned scan_interval;
+    int unsigned class_share;
+    int unsigned rate_percent;
+    int unsigned window_epochs;
+  } plan_t;
+
+  plan_t plan;
+  setup_t setup;
+  real cdf[];
+  longint unsigned hot_set;
+  int unsigned page_of_rank[GX_MAX_HOSTS][];
+  bit feeding;
+  bit feeder_done;
+  int near_rules[TB_NEAR_CHANS];
+
+  // Size of the run, full with +zipf_full and reduced otherwise
+  function automatic plan_t choose_size();
+    plan_t value;
+    bit full = $test$plusargs("zipf_full");
+    value.hosts = full ? HOSTS : 2;
+    value.pages = full ? 65_536 : 1_024;
+    value.sample_log2 = full ? 1 : 0;
+    value.rate_percent = full ? 12 : 25;
+    value.scan_interval = 256;
+    value.class_share = 2_048;
+    value.window_epochs = 1;
+    void'($value$plusargs("zipf_hosts=%d", value.hosts));
+    void'($value$plusargs("zipf_pages=%d", value.pages));
+    void'($value$plusargs("zipf_rate=%d", value.rate_percent));
+    if (value.hosts > HOSTS) value.hosts = HOSTS;
+    return value;
+  endfunction
+
+  // A cap of half the pages holds the hot set. The budget lets one epoch promote the whole hot
+  // set, and the epoch is long enough for eight of them to copy it twice at one line per cycle,
+  // the copy rate of two far channels at the largest class share.
+  function automatic void choose_policy();
+    longint unsigned copy_cycles = 2 * plan.hosts * hot_set * GX_LINES_PER_PAGE / WARM_EPOCHS;
+    plan.cap = plan.pages / 2;
+    plan.budget = (hot_set < 65_535) ? hot_set : 65_535;
+    plan.epoch_log2 = 12;
+    while ((64'h1 << plan.epoch_log2) < copy_cycles && plan.epoch_log2 < 26) plan.epoch_log2++;
+    void'($value$plusargs("zipf_epoch_log2=%d", plan.epoch_log2));
+  endfunction
+
+  // Cumulative distribution of Zipf ranks, and a random page for every rank of every host
+  task automatic draw_ranks();
+    real total = 0.0;
+    cdf = new[plan.pages];
+    for (longint unsigned rank = 0; rank < plan.pages; rank++) begin
+      total += 1.0 / ((rank + 1.0) ** ZIPF_EXPONENT);
+      cdf[rank] = total;
+    end
+    for (longint unsigned rank = 0; rank < plan.pages; rank++) cdf[rank] /= total;
+    hot_set = 0;
+    while (cdf[hot_set] < NEAR_TARGET) hot_set++;
+    hot_set++;
+    for (int host = 0; host < plan.hosts; host++) begin
+      page_of_rank[host] = new[plan.pages];
+      for (longint unsigned rank = 0; rank < plan.pages; rank++) page_of_rank[host][rank] = rank;
+      for (longint unsigned rank = plan.pages - 1; rank > 0; rank--) begin
+        longint unsigned other = {$urandom(), $urandom()} % (rank + 1);
+        int unsigned held = page_of_rank[host][rank];
+        page_of_rank[host][rank]  = page_of_rank[host][other];
+        page_of_rank[host][other] = held;
+      end
+    end
+  endtask
+
+  // Share of reads that the hottest pages that fit the cap would take, placed perfectly
+  function automatic real best_share();
+    longint unsigned fit = (plan.cap < plan.pages) ? plan.cap : plan.pages;
+    return (fit == 0) ? 0.0 : cdf[fit-1];
+  endfunction
+
+  function automatic longint unsigned draw_rank();
+    real value = real'($urandom()) / 4294967296.0;
+    longint unsigned low = 0;
+    longint unsigned high = plan.pages - 1;
+    while (low < high) begin
+      longint unsigned middle = (low + high) / 2;
+      if (cdf[middle] < value) low = middle + 1;
+      else high = middle;
+    end
+    return low;
+  endfunction
+
+  // Keep every host's request queue topped up with Zipf reads at the planned rate
+  task automatic feeder();
+    feeder_done = 1'b0;
+    while (feeding) begin
+      for (int host = 0; host < plan.hosts; host++) begin
+        if (host_ctl[host].items.size() < 8 && $urandom_range(99) < plan.rate_percent) begin
+          longint unsigned page = page_of_rank[host][draw_rank()];
+          host_ctl[host].read(host_line(host, page, $urandom_range(GX_LINES_PER_PAGE - 1)));
+        end
+      end
+      env.cycles(1);
+    end
+    feeder_done = 1'b1;
+  endtask
+
+  // Host reads that reached near frames, counted at the near channels
+  function automatic longint unsigned near_reads();
+    longint unsigned total = 0;
+    for (int channel = 0; channel < TB_NEAR_CHANS; channel++) begin
+      total += mem[channel].rule_hits(near_rules[channel]);
+    end
+    return total;
+  endfunction
+
+  function automatic longint unsigned host_reads();
+    longint unsigned total = 0;
+    for (int host = 0; host < plan.hosts; host++) total += host_ctl[host].received;
+    return total;
+  endfunction
+
+  // Regions of the table and the lists, one after another below the frames
+  function automatic setup_t zipf_setup();
+    setup_t value = default_setup(HOSTS, plan.pages);
+    longint unsigned pool = HOSTS * plan.pages;
+    longint unsigned near_frames = HOSTS * plan.cap;
+    longint unsigned far_frames = pool + 1_024;
+    longint unsigned per_channel_pages;
+    value.pool_pages = pool;
+    value.near_frames = near_frames;
+    value.far_frames = far_frames;
+    value.table_base = 'h100;
+    per_channel_pages = (pool / 16 / TB_NEAR_CHANS * 64 + 4095) / 4096 + 1;
+    value.near_stack_base = value.table_base + per_channel_pages;
+    per_channel_pages = (near_frames / 16 / TB_NEAR_CHANS * 64 + 4095) / 4096 + 1;
+    value.far_stack_base = value.near_stack_base + per_channel_pages;
+    per_channel_pages = (far_frames / 16 / TB_NEAR_CHANS * 64 + 4095) / 4096 + 1;
+    value.dfq_base = value.far_stack_base + per_channel_pages;
+    per_channel_pages = ((near_frames + far_frames) / 16 / TB_NEAR_CHANS * 64 + 4095) / 4096 + 1;
+    value.near_base = value.dfq_base + per_channel_pages;
+    value.far_base = 'h1000;
+    value.class_share = plan.class_share;
+    value.epoch_log2 = plan.epoch_log2;
+    for (int host = 0; host < HOSTS; host++) begin
+      value.reserve[host] = 0;
+      value.cap[host] = plan.cap;
+      value.budget[host] = plan.budget;
+    end
+    return value;
+  endfunction
+
+  task automatic run();
+    logic [31:0] epoch;
+    logic [31:0] epoch_seen;
+    logic [31:0] occupancy;
+    int unsigned advances = 0;
+    longint unsigned start_cycle;
+    longint unsigned window_start_reads;
+    longint unsigned window_start_near;
+    longint unsigned reads;
+    longint unsigned near;
+    real share;
+    env.cycles(1);
+    plan = choose_size();
+    draw_ranks();
+    choose_policy();
+    note($sformatf(
+         "Zipf %0.2f reads, %0d hosts of %0d pages, cap %0d near frames a host, budget %0d",
+         ZIPF_EXPONENT,
+         plan.hosts,
+         plan.pages,
+         plan.cap,
+         plan.budget
+         ));
+    note($sformatf(
+         "epoch 2^%0d cycles, sampling 1 in %0d, scan interval %0d, class share %0d, rate %0d%%",
+         plan.epoch_log2,
+         1 << plan.sample_log2,
+         plan.scan_interval,
+         plan.class_share,
+         plan.rate_percent
+         ));
+    note($sformatf(
+         "the hottest %0d pages of a host take %0.0f%% of its reads, and %0d pages %0.1f%%",
+         hot_set,
+         100.0 * NEAR_TARGET,
+         plan.cap,
+         100.0 * best_share()
+         ));
+    setup = zipf_setup();
+    model.keep_read_lines = 1'b0;
+    tb.cycle_limit = 64'(WARM_EPOCHS + plan.window_epochs + 4) << plan.epoch_log2;
+    if (tb.cycle_limit < 2_000_000) tb.cycle_limit = 2_000_000;
+    tb.cycle_limit += 4 * setup.pool_pages;
+    tb.reset_block();
+    env.configure(setup);
+    for (int channel = 0; channel < TB_NEAR_CHANS; channel++) begin
+      caddr_t first = caddr_t'(setup.near_base << GX_LINE_W);
+      caddr_t last = caddr_t'(((setup.near_base + setup.near_frames) << GX_LINE_W) - 1);
+      near_rules[channel] = mem[channel].add_delay(first, last, 1'b1, 1'b0, 0);
+    end
+    env.reg_write(SAMPLE_LOG2, plan.sample_log2);
+    env.reg_write(SCAN_INTERVAL, plan.scan_interval);
+    env.reg_write(POLICY_CTRL, 32'h1 << POLICY_PROMOTE);
+
+    // Eight epochs of warm-up, then the measured window
+    feeding = 1'b1;
+    fork
+      feeder();
+    join_none
+    env.reg_read(EPOCH, epoch_seen);
+    start_cycle = cycle;
+    while (advances < WARM_EPOCHS + plan.window_epochs) begin
+      env.cycles(1 << (plan.epoch_log2 - 4));
+      env.reg_read(EPOCH, epoch);
+      if (epoch == epoch_seen) continue;
+      advances += (epoch - epoch_seen) & 32'h3;
+      epoch_seen = epoch;
+      reads = host_reads();
+      near = near_reads();
+      for (int host = 0; host < plan.hosts; host++) begin
+        env.reg_read(host_status(host, HOST_NEAR_OCCUPANCY), occupancy);
+        model.check_occupancy("Zipf reads", host, occupancy);
+        if (host == 0) begin
+          note($sformatf(
+               "epoch %0d: %0d reads, %0d from near, host 0 holds %0d near pages",
+               advances,
+               reads,
+               near,
+               occupancy
+               ));
+        end
+      end
+      if (advances == WARM_EPOCHS) begin
+        window_start_reads = reads;
+        window_start_near  = near;
+      end
+    end
+    feeding = 1'b0;
+    wait (feeder_done);
+    reads = host_reads() - window_start_reads;
+    near  = near_reads() - window_start_near;
+    share = (reads == 0) ? 0.0 : real'(near) / real'(reads);
+    note($sformatf(
+         "after %0d epochs: %0d of %0d reads served from near, %0.1f%% (target %0.0f%%), %0d cycles",
+         WARM_EPOCHS,
+         near,
+         reads,
+         100.0 * share,
+         100.0 * NEAR_TARGET,
+         cycle - start_cycle
+         ));
+    void'(expect_true(reads > 0, "no reads in the measured window"));
+    void'(expect_true(
+        share >= NEAR_TARGET,
+        $sformatf(
+            "%0.1f%% of reads served from near after %0d epochs, target %0.0f%%",
+            100.0 * share,
+            WARM_EPOCHS,
+            100.0 * NEAR_TARGET)
+    ));
+    env.reg_write(POLICY_CTRL, 0);
+    env.reg_write(SCAN_INTERVAL, 0);
+    env.wait_idle(400_000, "Zipf reads");
+    tb.finish_test();
+  endtask
+
+endmodule
