@@ -36,7 +36,7 @@ CI_TOOLS = verilator slang $(FLOW_CI_TOOLS)
 require_files = @test -f $(call files_of,$(1)) || { \
   echo "error: build $(1) has no file list $(call files_of,$(1))" >&2; exit 1; }
 
-.PHONY: all lint elab test test-verilator model synth check-tools clean
+.PHONY: all lint elab test test-verilator model perf synth check-tools clean
 
 all: lint elab test
 
@@ -67,6 +67,14 @@ test-verilator:
 
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD_DIR))/model
+
+# Full-length measurements of the performance targets, outside CI
+PERF_TESTS ?= gx_top_isolation_full_large gx_top_zipf_full_one_large
+PERF_TIMEOUT ?= 14400
+
+perf:
+	TEST_TIMEOUT=$(PERF_TIMEOUT) TESTS='$(PERF_TESTS)' SIM_COMMAND='$(SIM_RUN)' \
+	  bash dv/run_tests.sh dv/tests/top.list $(BUILD_DIR)/perf
 
 # Synthesis
 # The large build at the slow corner, with the RAM wrappers on the PDK's

@@ -11,31 +11,61 @@ data corruption or hang.
    * - Item
      - Kind
      - Reason
-   * - Hot-page tracker, cold scanner, automatic promotion and demotion
-     - Not built
-     - Scheduled after the migration engine. Migrations start only from the
-       ``PIN`` and ``DEMOTE`` commands, and the histogram readout is absent.
-   * - Demotion after a quota cut
-     - Not built, failing test
-     - ``gx_top_corners_large`` and ``gx_top_corners_small`` cut a host's cap
-       below its near occupancy and expect the host to be demoted down to its
-       cap. The policy engine accepts the cut but does not demote, because it
-       has no demotion candidates until the cold scanner exists. The tests stay
-       in ``dv/tests.list`` marked as known issues.
-   * - Isolation and Zipf targets
-     - Not measured
-     - No test measures the victims' bandwidth and latency under an aggressor,
-       the class share over 4,096-cycle windows at the top level, or the share
-       of reads served from near after eight epochs. The class share is checked
-       over every window in the channel's unit test only.
+   * - Victim latency under an aggressor
+     - Missed target, failing test
+     - ``gx_top_isolation_large`` measures each victim's mean read latency 21
+       to 27% above its run without the aggressor (22 to 25% over 200,000
+       cycles), against a target of 15%. Bandwidth, near-channel reads and the
+       class share are met. The whole increase, about 25 cycles, lies between
+       the request and its AR, alike on the near and the far channels, while
+       no channel carries more than 0.94 reads per cycle and the table reads
+       stay at 0.08 per cycle on each near channel, below the share of 0.125.
+       The channels and the class limiter are therefore not full. The remap
+       banks probably are: the victims take 3.5 of the four translations per
+       cycle, and the aggressor's misses, fills and replays take its eighth of
+       the bank grants. The test stays in ``dv/tests.list`` marked as a known
+       issue.
+   * - Zipf target
+     - Missed target, failing test
+     - After eight epochs, ``gx_top_zipf_large`` serves 72.1% of reads from
+       near at its reduced size (two hosts of 1,024 pages), and one host of
+       65,536 pages is served 73.4%, against a target of 85%. The hottest
+       pages of the same number would serve 84.0% and 80.1%, so the choice of
+       pages loses part of the share, and too few pages move. The full-size
+       host gains about 900 near pages per epoch of 2^18 cycles, one every 290
+       cycles, while the class share of 2,048 lets two far channels copy a page
+       every 64 cycles. The hottest 12,400 pages carry 85% of its reads. The
+       eight-host full size has not been run. The test stays in
+       ``dv/tests.list`` marked as a known issue.
    * - Copy rate
      - Observation
      - In ``gx_top_commands_large``, 64 pins with eight commands queued took
        about 70,000 cycles, about 1,100 cycles a page. No target binds this
        figure directly, but the Zipf target needs faster copies.
-   * - Coverage, formal proofs
-     - Not built
-     - These join CI once every unit runs at the top level.
+   * - Clock of the large build
+     - Missed target
+     - ``make synth`` misses the 2.5 ns clock by 660 ps at the slow corner by
+       the synthesis estimate of the layout. The latest path runs from the
+       state of a migration slot through the bank arbitration, which now also
+       takes scanner visits, to the accessed-bit registers of a remap bank. The
+       kept modules of the remap store and lookup also show paths of about
+       -280 ps from the tag RAM macro output. Nothing is placed or routed, hold
+       is not timed, and ``make pnr`` is not built.
+   * - Size of the large build
+     - Observation
+     - 2.76 million cells, 0.70 million of them registers, 643,000 um2 of
+       which 247,000 um2 are 1,000 register-file macros (``make synth``). The
+       eight hot candidate tables, the per-host egress queues read through 192
+       read ports, and the 32 accessed-bit arrays in flops take most of the
+       gates. The mapped RAM wrapper also adds three registers of the RAM's
+       width to every macro instance to keep old data on a read in the cycle
+       of a write and to hold its output.
+   * - Mutant M06
+     - Waived
+     - M06 (``rtl/gx_csr.sv``) cannot change the outputs, and its equivalence
+       was proved before the histogram readout and the policy registers were
+       added. The check of the larger control block now runs out of its 600 s
+       budget, so the row is waived instead of proved.
    * - Kill of mutant M17
      - Test weakness
      - M17 (``rtl/gx_chan_pool.sv``) is killed only by the slow-egress phase of
