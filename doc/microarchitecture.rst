@@ -232,7 +232,10 @@ per bit, so the translation stage sets or clears a bit without writing the
 entry. Each host has eight miss-buffer entries in each bank. At most two
 migration operations or scanner visits that can miss are in a bank at once, and
 two MSHRs are kept back for them. Migration operations get at most one grant in
-four while hosts wait.
+four while hosts wait. An accepted migration operation waits one cycle in an
+input register, where it takes its credit, before it joins the queue of
+migration operations. The arbitration of cycle 4 therefore never depends on
+what the migration engine offers in the same cycle.
 
 A visit of the cold scanner waits in a one-entry queue of its bank and is
 granted like a migration operation, within the same share of grants. It takes a

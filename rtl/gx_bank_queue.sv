@@ -81,12 +81,16 @@ module gx_bank_queue
 
   logic mop_fifo_ready;
   logic mop_accept;
+  logic mop_in_valid;
+  gx_mop_t mop_in;
+  logic [HOST_INDEX_W-1:0] mop_in_host;
+  logic mop_in_token;
+  logic mop_in_move;
   logic mop_head_valid;
   logic mop_pop;
   gx_mop_t mop_head;
   logic [PENDING_W-1:0] mop_pending;
   logic [GAP_W-1:0] mop_gap;
-  logic mop_is_token;
   logic mop_claim;
 
   logic visit_valid;
@@ -168,19 +172,41 @@ module gx_bank_queue
     end
   end
 
-  // Migration operations
+  // Migration operation input register
+  // An operation is registered on arrival and takes its credit in the next
+  // cycle, ahead of the host requests, so the offer of the migration engine
+  // never reaches the arbiter or the RAM address in its own cycle.
+  assign mop_in_host = host_index(mop_in.host);
+  assign mop_in_token = (mop_in.kind == GX_MOP_TOKEN);
+  assign mop_in_move = mop_in_valid && mop_fifo_ready
+      && (mop_in_token ? xq_avail[mop_in_host] != '0 : miss_avail[mop_in_host] != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mop_in_valid <= 1'b0;
+      mop_in <= '0;
+    end else begin
+      if (mop_accept) begin
+        mop_in_valid <= 1'b1;
+        mop_in <= mop;
+      end else if (mop_in_move) begin
+        mop_in_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Migration operation queue
   // A token takes its translated sub-queue entry and the other kinds a miss
-  // buffer entry when they are accepted. Ready is the same for every kind so
-  // that it never depends on the operation offered.
+  // buffer entry as they enter.
   gx_fifo #(
       .T(gx_mop_t),
       .DEPTH(MOP_FIFO_DEPTH)
   ) u_mop_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(mop_accept),
+      .push_valid(mop_in_move),
       .push_ready(mop_fifo_ready),
-      .push_data(mop),
+      .push_data(mop_in),
       .pop_valid(mop_head_valid),
       .pop_ready(mop_pop),
       .pop_data(mop_head),
@@ -189,18 +215,19 @@ module gx_bank_queue
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  // A waiting visit keeps one place of the pending count for itself, so a
-  // steady stream of migration operations cannot hold it off.
+  // Ready is the same for every kind so that it never depends on the
+  // operation offered. A waiting visit keeps one place of the pending count
+  // for itself, so a steady stream of migration operations cannot hold it off.
   always_comb begin
     for (int host = 0; host < HOSTS; host++) begin
-      mop_ready[host] = mop_fifo_ready && xq_avail[host] != '0 && miss_avail[host] != '0
+      mop_ready[host] = mop_fifo_ready && (!mop_in_valid || mop_in_move)
+          && xq_avail[host] != '0 && miss_avail[host] != '0
           && 32'(mop_pending) + 32'(visit_valid) < MOP_LIMIT;
     end
   end
 
   assign mop_accept = mop_valid && mop_ready[host_index(mop.host)];
-  assign mop_is_token = (mop.kind == GX_MOP_TOKEN);
-  assign mop_claim = mop_accept && !mop_is_token;
+  assign mop_claim  = mop_accept && mop.kind != GX_MOP_TOKEN;
 
   // Count the operations that may wait on a table fetch
   always_ff @(posedge clk or negedge rst_n) begin
@@ -235,22 +262,23 @@ module gx_bank_queue
   );
 
   always_comb begin
-    visit_miss_need = (mop_claim && mop.host == visit_head.host) ? 2'd2 : 2'd1;
+    visit_miss_need = (mop_in_move && !mop_in_token && mop_in.host == visit_head.host) ?
+        2'd2 : 2'd1;
     visit_eligible = visit_valid && 32'(mop_pending) < MOP_LIMIT &&
         32'(miss_avail[host_index(visit_head.host)]) >= 32'(visit_miss_need);
   end
 
   // New host requests with their credits
-  // A migration operation accepted in the same cycle has taken a credit
-  // first, so a request needs one more.
+  // A migration operation entering its queue in the same cycle has taken a
+  // credit first, so a request needs one more.
   always_comb begin
     logic [2:0] xq_need;
     logic [1:0] miss_need;
     for (int host = 0; host < HOSTS; host++) begin
       xq_need   = (fifo_head[host].op == GX_OP_WRITE) ? 3'd2 : 3'd1;
       miss_need = 2'd1;
-      if (mop_accept && mop.host == GX_HOST_W'(host)) begin
-        if (mop.kind == GX_MOP_TOKEN) begin
+      if (mop_in_move && mop_in.host == GX_HOST_W'(host)) begin
+        if (mop_in_token) begin
           xq_need = xq_need + 3'd1;
         end else begin
           miss_need = 2'd2;
@@ -365,8 +393,8 @@ module gx_bank_queue
       if (grant_visit && visit_head.host == GX_HOST_W'(host)) begin
         miss_take[host] = 2'd1;
       end
-      if (mop_accept && mop.host == GX_HOST_W'(host)) begin
-        if (mop_is_token) begin
+      if (mop_in_move && mop_in.host == GX_HOST_W'(host)) begin
+        if (mop_in_token) begin
           xq_take[host] = xq_take[host] + 2'd1;
         end else begin
           miss_take[host] = miss_take[host] + 2'd1;
