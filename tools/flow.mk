@@ -5,7 +5,8 @@
 
 # Simulator
 SIM := poppy
-SIM_FLAGS := --timescale 1ns/1ps
+# One thread per run, because the test runner already runs one test per core
+SIM_FLAGS := --timescale 1ns/1ps --threads 1 --build-threads 1
 # Run by dv/run_tests.sh, which sets the TEST_* variables
 # A test with TEST_RANDOM_INIT set starts that module from random two-state values.
 SIM_RUN = $(SIM) sim $(SIM_FLAGS) -f "$$TEST_FILES" --top "$$TEST_TOP" --seed "$$TEST_SEED" \
