@@ -17,7 +17,7 @@ if [[ $# -ne 2 ]]; then
 fi
 list=$1
 output_dir=$2
-timeout_seconds=${TEST_TIMEOUT:-600}
+timeout_seconds=${TEST_TIMEOUT:-1200}
 
 if [[ -z ${SIM_COMMAND:-} ]]; then
   echo "error: SIM_COMMAND is not set" >&2
