@@ -86,10 +86,10 @@ module gx_policy_auto
   localparam int unsigned HIST_LAG = 16;
   localparam int unsigned LAG_W = $clog2(HIST_LAG + 1);
 
-  // Cycles from a change of the policy engine's counters until the host
-  // flags and the headroom read here are current: counter, occupied sum,
-  // shortfall, two adder levels, shortfall total, free margin, per-host pool
-  // margin and headroom.
+  // Cycles from a change of the policy engine's counters until the headroom
+  // read here is current: counter, occupied sum, shortfall, two adder levels,
+  // shortfall total, free margin, per-host pool margin and headroom. The host
+  // flags take three (counter, operand sums and compare), well inside this.
   localparam int unsigned SETTLE = 8;
   localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
 
@@ -115,7 +115,11 @@ module gx_policy_auto
     return (value > GX_COUNT_W'({ROOM_W{1'b1}})) ? '1 : ROOM_W'(value);
   endfunction
 
-  // Host flags
+  // Host flags and their operands
+  logic [GX_COUNT_W-1:0] flag_occupancy[HOSTS];
+  logic [MARGIN_W-1:0] flag_near[HOSTS];
+  logic [MARGIN_W-1:0] flag_cap[HOSTS];
+  logic [MARGIN_W-1:0] flag_reserve[HOSTS];
   logic [HOSTS-1:0] over_cap;
   logic [HOSTS-1:0] above_reserve;
   logic [HOSTS-1:0] at_cap;
@@ -219,7 +223,26 @@ module gx_policy_auto
   // Flag each host's position against its quota
   // A host's moves to far in flight count as done here, so that one over its
   // cap is not demoted twice for one frame and a swap is not repeated while
-  // its demotion runs.
+  // its demotion runs. The sums are registered a cycle ahead of the compares
+  // to split the carry chains, and the settle count hides the extra cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int host = 0; host < HOSTS; host++) begin
+        flag_occupancy[host] <= '0;
+        flag_near[host] <= '0;
+        flag_cap[host] <= '0;
+        flag_reserve[host] <= '0;
+      end
+    end else begin
+      for (int host = 0; host < HOSTS; host++) begin
+        flag_occupancy[host] <= occupancy[host];
+        flag_near[host] <= MARGIN_W'(occupancy[host]) + MARGIN_W'(pending_near[host]);
+        flag_cap[host] <= MARGIN_W'(cap[host]) + MARGIN_W'(pending_far[host]);
+        flag_reserve[host] <= MARGIN_W'(reservation[host]) + MARGIN_W'(pending_far[host]);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       over_cap <= '0;
@@ -230,12 +253,9 @@ module gx_policy_auto
       slot_room <= '0;
     end else begin
       for (int host = 0; host < HOSTS; host++) begin
-        over_cap[host] <= MARGIN_W'(occupancy[host]) >
-            MARGIN_W'(cap[host]) + MARGIN_W'(pending_far[host]);
-        above_reserve[host] <= MARGIN_W'(occupancy[host]) >
-            MARGIN_W'(reservation[host]) + MARGIN_W'(pending_far[host]);
-        at_cap[host] <= MARGIN_W'(occupancy[host]) + MARGIN_W'(pending_near[host]) >=
-            MARGIN_W'(cap[host]) + MARGIN_W'(pending_far[host]);
+        over_cap[host] <= MARGIN_W'(flag_occupancy[host]) > flag_cap[host];
+        above_reserve[host] <= MARGIN_W'(flag_occupancy[host]) > flag_reserve[host];
+        at_cap[host] <= flag_near[host] >= flag_cap[host];
         budget_one[host] <= budget_left[host] != '0;
         budget_two[host] <= budget_left[host] > 16'd1;
         slot_room[host] <= regs.host[host].slot_limit == '0 ||
