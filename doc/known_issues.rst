@@ -44,13 +44,18 @@ data corruption or hang.
        figure directly, but the Zipf target needs faster copies.
    * - Clock of the large build
      - Missed target
-     - ``make synth`` misses the 2.5 ns clock by 660 ps at the slow corner by
-       the synthesis estimate of the layout. The latest path runs from the
-       state of a migration slot through the bank arbitration, which now also
-       takes scanner visits, to the accessed-bit registers of a remap bank. The
-       kept modules of the remap store and lookup also show paths of about
-       -280 ps from the tag RAM macro output. Nothing is placed or routed, hold
-       is not timed, and ``make pnr`` is not built.
+     - ``make synth`` misses the 2.5 ns clock at the slow corner by the
+       synthesis estimate of the layout. It missed by 660 ps with the scanner
+       visits new in the bank arbitration. Registering migration operations
+       before that arbitration brought it to 266 ps, with the latest path in
+       the policy engine's cap decisions. Registering those brought the policy
+       engine off the list, and the build then missed by 293 ps, with the
+       latest path from the valid bits of a bank's write-back buffer to its
+       accessed-bit registers, through the bank arbitration of cycle 4.
+       Closing it needs the RAM read address registered, one cycle more in
+       the bank, with the hazard checks of the walker and MSHRs extended to
+       cover that stage. Nothing is placed or routed, hold is not timed, and
+       ``make pnr`` is not built.
    * - Size of the large build
      - Observation
      - 2.76 million cells, 0.70 million of them registers, 643,000 um2 of
