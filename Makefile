@@ -30,7 +30,7 @@ VERILATOR_RUN = verilator --binary --timing --assert -j $(JOBS) --timescale 1ns/
   >"$$TEST_DIR/build.log" 2>&1 || { cat "$$TEST_DIR/build.log"; exit 1; }; \
   "$$TEST_DIR/obj/simv" +verilator+seed+"$$TEST_SEED" $$TEST_ARGS
 
-CI_TOOLS = verilator slang $(FLOW_CI_TOOLS)
+CI_TOOLS = verilator slang sby yosys $(FLOW_CI_TOOLS)
 
 # Stop when a build has no file list yet
 require_files = @test -f $(call files_of,$(1)) || { \
@@ -126,3 +126,28 @@ mutants:
 # Equivalence proofs of the mutants that no test can kill
 mutant-proofs:
 	MUTANT_PROOF_COMMAND='$(MUTANT_PROOF)' bash formal/mutants/prove.sh $(BUILD_DIR)/mutant-proofs
+
+# Formal proofs
+# Each job names a file formal/gx_<unit>.sby and one of its tasks. Tasks run
+# JOBS at a time, and a task that times out or stays undecided fails.
+FORMAL_JOBS ?= epoch-prove wdrr-share512 wdrr-share2048 stack-prove wdrr-share0 \
+  migrate-bmc frontend-bmc epoch-cover stack-cover wdrr-cover0 wdrr-cover512 \
+  migrate-cover frontend-cover
+FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
+
+.PHONY: formal
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	$(MAKE) --no-print-directory -j$(JOBS) $(addprefix formal-,$(FORMAL_JOBS))
+	@echo "== formal: $(words $(FORMAL_JOBS)) tasks passed"
+
+# Yosys's ABC can hang with a long TMPDIR, so the proofs use /tmp.
+formal-%:
+	@echo "== formal $*: started"
+	@cd formal && TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/$* gx_$(word 1,$(subst -, ,$*)).sby \
+	  $(word 2,$(subst -, ,$*)) >$(FORMAL_DIR)/$*.log 2>&1 || { \
+	  grep -E 'summary|DONE|ERROR' $(FORMAL_DIR)/$*.log | tail -n 20; \
+	  echo "== formal $*: failed, log in $(FORMAL_DIR)/$*.log"; exit 1; }
+	@grep -E 'summary: (Elapsed clock|  )|DONE' $(FORMAL_DIR)/$*.log | sed 's/^SBY [0-9:]* \[[^]]*\] /  /'
+	@echo "== formal $*: passed"

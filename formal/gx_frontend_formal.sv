@@ -1,0 +1,414 @@
+// Proof harness of one response per request in a host's front end
+
+module gx_frontend_formal
+  import gx_pkg::*;
+#(
+    // Tags the host uses, 2 ** TAG_BITS of them
+    parameter int unsigned TAG_BITS = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Host
+    input logic                  req_valid,
+    input gx_op_e                req_op,
+    input logic   [TAG_BITS-1:0] req_tag,
+    input logic   [         1:0] req_page,
+    input logic                  flush_req,
+    input logic                  rsp_credit,
+
+    // Back end
+    input logic                              dreq_ready,
+    input logic [         1:0]               answer_kind,
+    input logic [         1:0]               offer_valid,
+    input logic [         1:0][TAG_BITS-1:0] offer_tag,
+    input logic [         1:0]               offer_error,
+    input logic                              terr_offer,
+    input logic [TAG_BITS-1:0]               terr_tag
+);
+
+  localparam gx_cfg_t CFG = GX_CFG_FORMAL;
+  localparam int unsigned CHANS = CFG.near_chans + CFG.far_chans;
+  localparam int unsigned TAGS = 2 ** TAG_BITS;
+
+  // Ways the back end answers a request
+  localparam logic [1:0] ANSWER_ONE = 2'd0;
+  localparam logic [1:0] ANSWER_PAIR = 2'd1;
+  localparam logic [1:0] ANSWER_TABLE_ERROR = 2'd2;
+
+  logic started = 1'b0;
+  gx_regs_t regs;
+
+  // Unit ports
+  gx_host_req_t req;
+  logic req_credit;
+  logic flush_done;
+  logic ireq_valid;
+  logic ireq_ready;
+  gx_ireq_t ireq;
+  logic [CHANS-1:0] wdb_read_grant;
+  gx_wdata_t wdb_read_data;
+  logic tag_release_valid;
+  logic [GX_TAG_W-1:0] tag_release_tag;
+  logic [1:0] ingress_fault_valid;
+  gx_fault_t [1:0] ingress_fault;
+  logic dreq_valid;
+  gx_dreq_t dreq;
+  logic rsp_entry_release;
+  logic derr_valid;
+  gx_derr_t derr;
+  logic rsp_valid;
+  gx_host_rsp_t rsp;
+  logic [CHANS-1:0] cpl_valid;
+  gx_cpl_t [CHANS-1:0] cpl;
+  logic [CHANS-1:0] cpl_ready;
+  logic terr_valid;
+  logic terr_ready;
+  gx_derr_t terr;
+
+  // Host model of the port, from the specification
+  logic up;
+  logic [2:0] credits;
+  logic [8:0] rsp_credits;
+  logic flush_seen_done;
+  logic flushed_busy;
+  logic present;
+  logic has_credit;
+  logic accept;
+  logic [TAGS-1:0] outstanding;
+  gx_op_e [TAGS-1:0] op;
+  logic [TAGS-1:0] miss;
+  logic [TAGS-1:0] failed;
+  logic [TAGS-1:0] routed;
+  logic [TAG_BITS-1:0] rsp_tag;
+  logic firewall_miss;
+
+  // Back-end model
+  logic [TAGS-1:0][1:0] left;
+  logic [TAGS-1:0] paired;
+  logic [TAGS-1:0] table_error;
+  logic [TAG_BITS-1:0] dreq_tag;
+  logic [CHANS-1:0] cpl_fire;
+  logic terr_fire;
+  logic [TAGS-1:0][1:0] taken;
+  logic [TAGS-1:0][1:0] offered;
+
+  // Start in reset
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  m_reset_first :
+  assume property (@(posedge clk) started ? rst_n : !rst_n);
+
+  // Map HPA pages 0 and 1 to pool pages 6 and 7, page 2 past the pool range
+  // and page 3 to no extent
+  always_comb begin
+    regs = '0;
+    regs.host[0].pool_base = '0;
+    regs.host[0].pool_pages = (GX_POOL_PAGE_W + 1)'(8);
+    regs.host[0].extent[0].base_page = '0;
+    regs.host[0].extent[0].page_count = (GX_POOL_PAGE_W + 1)'(3);
+    regs.host[0].extent[0].pool_page = GX_POOL_PAGE_W'(6);
+  end
+
+  always_comb begin
+    req = '0;
+    req.op = req_op;
+    req.tag = GX_TAG_W'(req_tag);
+    req.line_addr = GX_HLINE_W'({req_page, 6'd0});
+    req.strb = '1;
+  end
+
+  assign firewall_miss = req_page[1];
+
+  // Follow credits, flush and outstanding tags as the host sees them
+  // A request credit counts in the cycle of its pulse and a response credit
+  // from the next cycle. Lowering flush_req starts both from zero.
+  assign present = req_valid && up;
+  assign has_credit = (credits != '0) || req_credit;
+  // A tag whose response is seen in this cycle is free for a request in it
+  assign accept = present && !flush_req && has_credit
+      && (!outstanding[req_tag] || (rsp_valid && rsp_tag == req_tag));
+  assign rsp_tag = rsp.tag[TAG_BITS-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up <= 1'b0;
+      credits <= '0;
+      rsp_credits <= '0;
+    end else begin
+      up <= 1'b1;
+      if (flush_req) begin
+        credits <= '0;
+        rsp_credits <= '0;
+      end else begin
+        credits <= credits + 3'(req_credit) - 3'(present && has_credit);
+        rsp_credits <= rsp_credits + 9'(rsp_credit) - 9'(rsp_valid);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      op <= '0;
+      miss <= '0;
+      routed <= '0;
+    end else begin
+      for (int t = 0; t < TAGS; t++) begin
+        if (accept && req_tag == TAG_BITS'(t)) begin
+          routed[t] <= 1'b0;
+        end else if (dreq_valid && dreq_ready && dreq_tag == TAG_BITS'(t)) begin
+          routed[t] <= 1'b1;
+        end
+        if (flush_req && flush_done) begin
+          outstanding[t] <= 1'b0;
+        end else if (accept && req_tag == TAG_BITS'(t)) begin
+          outstanding[t] <= 1'b1;
+          op[t] <= req_op;
+          miss[t] <= firewall_miss;
+        end else if (rsp_valid && rsp_tag == TAG_BITS'(t)) begin
+          outstanding[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Lower flush only once it is done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_seen_done <= 1'b0;
+      flushed_busy <= 1'b0;
+    end else if (!flush_req) begin
+      flush_seen_done <= 1'b0;
+      flushed_busy <= 1'b0;
+    end else begin
+      if (flush_done) begin
+        flush_seen_done <= 1'b1;
+      end
+      if (left != '0) begin
+        flushed_busy <= 1'b1;
+      end
+    end
+  end
+
+  m_flush_until_done :
+  assume property (@(posedge clk) disable iff (!rst_n) flush_req || !$past(
+      flush_req
+  ) || $past(
+      flush_seen_done || flush_done
+  ) || !$past(
+      rst_n
+  ));
+
+  // Give no more than 256 response credits
+  m_host_credit_limit :
+  assume property (@(posedge clk) disable iff (!rst_n) !rsp_credit || rsp_credits < 9'd255);
+
+  // Answer each request once, as the banks and channels do
+  // A request gets one completion, two write halves, or a table-read error.
+  // Each offer is held until taken.
+  assign dreq_tag = dreq.tag[TAG_BITS-1:0];
+
+  always_comb begin
+    for (int c = 0; c < CHANS; c++) begin
+      cpl_fire[c] = cpl_valid[c] && cpl_ready[c];
+    end
+    terr_fire = terr_valid && terr_ready;
+    for (int t = 0; t < TAGS; t++) begin
+      taken[t]   = '0;
+      offered[t] = '0;
+      for (int c = 0; c < CHANS; c++) begin
+        taken[t] += 2'(cpl_fire[c] && offer_tag[c] == TAG_BITS'(t));
+        offered[t] += 2'(offer_valid[c] && offer_tag[c] == TAG_BITS'(t));
+      end
+      offered[t] += 2'(terr_offer && terr_tag == TAG_BITS'(t));
+    end
+  end
+
+  for (genvar c = 0; c < CHANS; c++) begin : g_offer
+    always_comb begin
+      cpl[c] = '0;
+      cpl[c].op = op[offer_tag[c]];
+      cpl[c].host = '0;
+      cpl[c].tag = GX_TAG_W'(offer_tag[c]);
+      cpl[c].pair = paired[offer_tag[c]];
+      cpl[c].status = offer_error[c] ? GX_STATUS_MEM_ERROR : GX_STATUS_OKAY;
+    end
+
+    assign cpl_valid[c] = offer_valid[c];
+
+    m_offer_pending :
+    assume property (@(posedge clk) disable iff (!rst_n)
+        !offer_valid[c] || (!table_error[offer_tag[c]] && offered[offer_tag[c]] <= left[offer_tag[c]]));
+
+    m_offer_held :
+    assume property (@(posedge clk) disable iff (!rst_n) !$past(
+        offer_valid[c] && !cpl_ready[c] && rst_n
+    ) || (offer_valid[c] && offer_tag[c] == $past(
+        offer_tag[c]
+    ) && offer_error[c] == $past(
+        offer_error[c]
+    )));
+  end
+
+  always_comb begin
+    terr = '0;
+    terr.op = op[terr_tag];
+    terr.tag = GX_TAG_W'(terr_tag);
+  end
+
+  assign terr_valid = terr_offer;
+
+  m_terr_pending :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      !terr_offer || (table_error[terr_tag] && left[terr_tag] != '0));
+
+  m_terr_held :
+  assume property (@(posedge clk) disable iff (!rst_n) !$past(
+      terr_offer && !terr_ready && rst_n
+  ) || (terr_offer && terr_tag == $past(
+      terr_tag
+  )));
+
+  m_answer_kind :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      answer_kind != 2'd3 && (answer_kind != ANSWER_PAIR || dreq.op == GX_OP_WRITE));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left <= '0;
+      paired <= '0;
+      table_error <= '0;
+      failed <= '0;
+    end else begin
+      for (int t = 0; t < TAGS; t++) begin
+        if (dreq_valid && dreq_ready && dreq_tag == TAG_BITS'(t)) begin
+          left[t] <= (answer_kind == ANSWER_PAIR) ? 2'd2 : 2'd1;
+          paired[t] <= answer_kind == ANSWER_PAIR;
+          table_error[t] <= answer_kind == ANSWER_TABLE_ERROR;
+          failed[t] <= 1'b0;
+        end else begin
+          left[t] <= left[t] - taken[t] - 2'(terr_fire && terr_tag == TAG_BITS'(t));
+          for (int c = 0; c < CHANS; c++) begin
+            if (cpl_fire[c] && offer_tag[c] == TAG_BITS'(t) && offer_error[c]) begin
+              failed[t] <= 1'b1;
+            end
+          end
+          if (terr_fire && terr_tag == TAG_BITS'(t)) begin
+            failed[t] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Units of host 0
+  gx_host_ingress #(
+      .CFG (CFG),
+      .HOST(0)
+  ) u_ingress (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs(regs),
+      .req(req),
+      .req_valid(req_valid),
+      .req_credit(req_credit),
+      .flush_req(flush_req),
+      .flush_done(flush_done),
+      .ireq_valid(ireq_valid),
+      .ireq_ready(ireq_ready),
+      .ireq(ireq),
+      .wdb_read_valid('0),
+      .wdb_read_index('0),
+      .wdb_read_grant(wdb_read_grant),
+      .wdb_read_data(wdb_read_data),
+      .tag_release_valid(tag_release_valid),
+      .tag_release_tag(tag_release_tag),
+      .fault_valid(ingress_fault_valid[0]),
+      .fault(ingress_fault[0])
+  );
+
+  gx_decode #(
+      .CFG (CFG),
+      .HOST(0)
+  ) u_decode (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs(regs),
+      .ireq_valid(ireq_valid),
+      .ireq_ready(ireq_ready),
+      .ireq(ireq),
+      .dreq_valid(dreq_valid),
+      .dreq_ready(dreq_ready),
+      .dreq(dreq),
+      .rsp_entry_release(rsp_entry_release),
+      .derr_valid(derr_valid),
+      .derr(derr),
+      .fault_valid(ingress_fault_valid[1]),
+      .fault(ingress_fault[1])
+  );
+
+  gx_host_egress #(
+      .CFG (CFG),
+      .HOST(0)
+  ) u_egress (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs(regs),
+      .rsp_valid(rsp_valid),
+      .rsp(rsp),
+      .rsp_credit(rsp_credit),
+      .flush_req(flush_req),
+      .cpl_valid(cpl_valid),
+      .cpl(cpl),
+      .cpl_ready(cpl_ready),
+      .derr_valid(derr_valid),
+      .derr(derr),
+      .terr_valid(terr_valid),
+      .terr_ready(terr_ready),
+      .terr(terr),
+      .tag_release_valid(tag_release_valid),
+      .tag_release_tag(tag_release_tag),
+      .rsp_entry_release(rsp_entry_release),
+      .fault_valid(),
+      .fault()
+  );
+
+  // Every response answers one accepted request, with its tag, op and status
+  a_response_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) !rsp_valid || outstanding[rsp_tag]);
+
+  a_response_op :
+  assert property (@(posedge clk) disable iff (!rst_n) !rsp_valid || rsp.op == op[rsp_tag]);
+
+  a_response_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rsp_valid || rsp.status == (miss[rsp_tag] ? GX_STATUS_ADDR_ERROR :
+      failed[rsp_tag] ? GX_STATUS_MEM_ERROR : GX_STATUS_OKAY));
+
+  a_response_after_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rsp_valid || miss[rsp_tag] || (routed[rsp_tag] && left[rsp_tag] == '0));
+
+  a_response_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) !rsp_valid || rsp_credits != '0);
+
+  // Report a flush done only once every accepted request has finished
+  a_flush_done_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(flush_req && flush_done) || (left == '0 && !dreq_valid));
+
+  c_pair_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && rsp.op == GX_OP_WRITE && rsp.status == GX_STATUS_MEM_ERROR
+      && paired[rsp_tag]);
+
+  c_all_tags :
+  cover property (@(posedge clk) disable iff (!rst_n) outstanding == '1);
+
+  c_flush_with_outstanding :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_req && flush_done && flushed_busy);
+
+endmodule

@@ -1,0 +1,22 @@
+[tasks]
+prove
+cover
+
+[options]
+timeout 900
+prove: mode prove
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang gx_pkg.sv gx_free_stack.sv gx_stack_formal.sv --top gx_stack_formal
+prep -top gx_stack_formal
+
+[files]
+../rtl/gx_pkg.sv
+../rtl/gx_free_stack.sv
+gx_stack_formal.sv

@@ -1,0 +1,6 @@
+-f rtl/gx_top_large.f
+formal/gx_wdrr_props.sv
+formal/gx_reuse_props.sv
+formal/gx_port_props.sv
+formal/gx_props_bind.sv
+-f dv/tb/tb.f
