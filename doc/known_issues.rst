@@ -65,6 +65,33 @@ data corruption or hang.
        gates. The mapped RAM wrapper also adds three registers of the RAM's
        width to every macro instance to keep old data on a read in the cycle
        of a write and to hold its output.
+   * - Gaps of the formal proofs
+     - Limitation
+     - The read after a commit (migration engine) and the one response per
+       request (host ports) are proved only to depths 24 and 12, because
+       neither unbounded engine finished in about 10 minutes. That every
+       request is eventually answered is not proved. The grant bound is proved
+       for weights below 8 only. The frame-reuse proof never spills the
+       deferred-free queue or a stack to near memory at its size. Yosys's
+       ``opt_dff -sat`` crashed now and then on the host-port harness before
+       the word-level pass was run ahead of it, and a return of that crash
+       fails ``make formal``. ``formal/README.rst`` has the details.
+   * - Grant bound with refunded grants
+     - Specification gap
+     - The grant bound of *Channel sharing* holds only while no other host's
+       grant is refunded. A head cancelled on a hazard or for lack of a tracker
+       and then granted again adds a cycle to the wait of host h, as a table
+       read charged to h does, and the formal proof assumes no refunds. The
+       bound should count those cycles.
+   * - A request in the cycle of its tag's response
+     - Specification gap
+     - *Tags* does not say whether a request that reuses a tag in the cycle
+       in which that tag's response is sent is accepted. The block accepts it,
+       and the formal harness of the host ports follows the block.
+   * - Line and branch coverage
+     - Not in CI
+     - The coverage target (90% of lines and branches) is not measured in CI.
+       Instrumented runs of the top-level tests take up to 15 minutes each.
    * - Mutant M06
      - Waived
      - M06 (``rtl/gx_csr.sv``) cannot change the outputs, and its equivalence
