@@ -92,6 +92,13 @@ data corruption or hang.
      - Not in CI
      - The coverage target (90% of lines and branches) is not measured in CI.
        Instrumented runs of the top-level tests take up to 15 minutes each.
+   * - Reads past the end of an array
+     - Elaboration warning
+     - ``make elab`` warns that an index can pass the end of three arrays: the
+       forget match of the hot-page tracker in the small build (a host index of
+       three bits against two hosts), and the flop RAMs of 80 and 224 words.
+       The callers never present such an index, but no assertion checks the
+       tracker's host index, and a netlist would read any value there.
    * - Mutant M06
      - Waived
      - M06 (``rtl/gx_csr.sv``) cannot change the outputs, and its equivalence
