@@ -36,7 +36,7 @@ CI_TOOLS = verilator slang sby yosys $(FLOW_CI_TOOLS)
 require_files = @test -f $(call files_of,$(1)) || { \
   echo "error: build $(1) has no file list $(call files_of,$(1))" >&2; exit 1; }
 
-.PHONY: all lint elab test test-verilator model perf synth check-tools clean
+.PHONY: all lint elab test test-verilator coverage model perf synth check-tools clean
 
 all: lint elab test
 
@@ -64,6 +64,24 @@ test:
 
 test-verilator:
 	SIM_COMMAND='$(VERILATOR_RUN)' bash dv/run_tests.sh $(TEST_LIST) $(BUILD_DIR)/verilator
+
+# Line and branch coverage on Verilator, one build per file list and top
+# Every step runs after a failure too, so that the report is always written.
+# One test may take up to COVERAGE_TIMEOUT seconds, because the longest
+# instrumented test took 15 minutes on a loaded machine.
+COVERAGE_DIR = $(BUILD_DIR)/coverage
+COVERAGE_TARGET := 90
+COVERAGE_TIMEOUT ?= 1800
+
+coverage:
+	@rm -rf $(COVERAGE_DIR)/tests
+	@status=0; \
+	JOBS=$(JOBS) bash dv/coverage.sh build $(TEST_LIST) $(COVERAGE_DIR)/build || status=1; \
+	TEST_JOBS=$(or $(TEST_JOBS),$(JOBS)) TEST_TIMEOUT=$(COVERAGE_TIMEOUT) \
+	  SIM_COMMAND='bash dv/coverage.sh run $(COVERAGE_DIR)/build' \
+	  bash dv/run_tests.sh $(TEST_LIST) $(COVERAGE_DIR)/tests || status=1; \
+	COVERAGE_TARGET=$(COVERAGE_TARGET) bash dv/coverage.sh report $(COVERAGE_DIR)/tests $(COVERAGE_DIR) || status=1; \
+	exit $$status
 
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD_DIR))/model

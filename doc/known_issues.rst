@@ -89,9 +89,16 @@ data corruption or hang.
        in which that tag's response is sent is accepted. The block accepts it,
        and the formal harness of the host ports follows the block.
    * - Line and branch coverage
-     - Not in CI
-     - The coverage target (90% of lines and branches) is not measured in CI.
-       Instrumented runs of the top-level tests take up to 15 minutes each.
+     - Not in CI, not run on the current design
+     - ``make coverage`` measures line and branch coverage of ``rtl/*.sv`` on
+       Verilator over ``dv/tests.list``, with the exclusions of
+       ``dv/coverage_waivers.tsv`` and the accepted gaps of
+       ``dv/coverage_gaps.tsv``. Its only run was on the design before the
+       hot-page tracker, the cold scanner and the automatic policy were added,
+       where it gave 99.0% of lines and 98.6% of branches and hit 28 of 34
+       cover points, and took 51 minutes on three cores. It has not been run
+       since, so its waivers may name lines that have moved, and it is not in
+       CI. The cover point ``host.all_tags_outstanding`` is hit by no test.
    * - Reads past the end of an array
      - Elaboration warning
      - ``make elab`` warns that an index can pass the end of three arrays: the

@@ -1,0 +1,238 @@
+#!/usr/bin/env bash
+# Coverage on Verilator
+#
+# Usage:
+#   dv/coverage.sh build LIST BUILD_DIR
+#   dv/coverage.sh run BUILD_DIR              (as SIM_COMMAND of dv/run_tests.sh)
+#   dv/coverage.sh report TEST_DIR OUTPUT_DIR
+set -euo pipefail
+
+waivers=dv/coverage_waivers.tsv
+gaps=dv/coverage_gaps.tsv
+plan=doc/verification_plan.rst
+target=${COVERAGE_TARGET:-90}
+
+# Name the build folder of a file list and top
+build_name() {
+  printf '%s.%s' "${1//\//_}" "$2"
+}
+
+# Build each file list and top of the list once, one build at a time
+build_all() {
+  local list=$1 build_dir=$2 name files top rest key dir start status=0
+  local -A seen=()
+
+  # Count the design only, not the testbench
+  mkdir -p "$build_dir"
+  printf '`verilator_config\ncoverage_off -file "dv/*"\n' >"$build_dir/testbench.vlt"
+
+  while read -r name files top rest; do
+    [[ -z $name || $name == \#* || -z ${top:-} ]] && continue
+    name=${name#!}
+    if [[ -n ${TESTS:-} && " $TESTS " != *" $name "* ]]; then
+      continue
+    fi
+    key=$(build_name "$files" "$top")
+    [[ -n ${seen[$key]:-} ]] && continue
+    seen[$key]=1
+    dir=$build_dir/$key
+    mkdir -p "$dir"
+    rm -f "$dir/built"
+    echo "== build $top from $files"
+    start=$SECONDS
+    # Keep modules apart (-fno-inline), so that instances share their code. The
+    # flattened large top took three times as long to compile and ran no faster.
+    # Warnings stay in the build log without stopping it, as make lint checks the
+    # design and a testbench warning must not cost the coverage of its test.
+    if verilator --binary --timing --assert --coverage-line -fno-inline -Wno-fatal -j "${JOBS:-2}" \
+      --timescale 1ns/1ps "$build_dir/testbench.vlt" -f "$files" --top-module "$top" \
+      -Mdir "$dir/obj" -o simv >"$dir/build.log" 2>&1; then
+      touch "$dir/built"
+      echo "   built in $((SECONDS - start)) s"
+    else
+      echo "   FAILED after $((SECONDS - start)) s, see $dir/build.log"
+      grep -m 5 '%Error' "$dir/build.log" | sed 's/^/   /' || true
+      status=1
+    fi
+  done <"$list"
+  return $status
+}
+
+# Run one test on its build and keep its data in the test folder
+run_one() {
+  local dir random_init=()
+  dir=$1/$(build_name "$TEST_FILES" "$TEST_TOP")
+  if [[ ! -f $dir/built ]]; then
+    echo "error: $TEST_TOP from $TEST_FILES did not build, see $dir/build.log" >&2
+    exit 1
+  fi
+  # Randomize the initial state of the whole model, not only one module
+  if [[ -n ${TEST_RANDOM_INIT:-} ]]; then
+    random_init=(+verilator+rand+reset+2)
+  fi
+  # shellcheck disable=SC2086
+  exec "$dir/obj/simv" +verilator+seed+"$TEST_SEED" "${random_init[@]}" \
+    +verilator+coverage+file+"$TEST_DIR/coverage.dat" $TEST_ARGS
+}
+
+# Print the percentage, hits and points of one kind from a summary
+summary_figure() {
+  local kind=$1 text=$2 line
+  line=$(grep -E "^ *$kind +:" <<<"$text" || true)
+  if ! [[ $line =~ :\ *([0-9.]+)%\ *\(\ *([0-9]+)/\ *([0-9]+)\) ]]; then
+    echo "error: cannot parse the $kind figure of verilator_coverage" >&2
+    return 1
+  fi
+  echo "${BASH_REMATCH[1]} ${BASH_REMATCH[2]} ${BASH_REMATCH[3]}"
+}
+
+# Print one figure against the target and the listed gap, and tell if it fails
+check_figure() {
+  local kind=$1 percent=$2 floor
+  floor=$(awk -v kind="$kind" '$1 == kind { print $2 }' "$gaps")
+  if awk -v p="$percent" -v t="$target" 'BEGIN { exit !(p >= t) }'; then
+    echo "$kind: $percent% meets the target of $target%${floor:+, take it off $gaps}"
+  elif [[ -n $floor ]] && awk -v p="$percent" -v f="$floor" 'BEGIN { exit !(p >= f) }'; then
+    echo "$kind: $percent% is below the target of $target%, a known gap listed at $floor%"
+  else
+    echo "$kind: FAIL, $percent% is below the target of $target%${floor:+ and the listed $floor%}"
+    return 1
+  fi
+}
+
+# Merge the data of the passing tests and check it against the target
+# A shortfall, or a cover point of the verification plan that no passing test
+# hit, fails unless dv/coverage_gaps.tsv lists it.
+report() {
+  local test_dir=$1 output_dir=$2 status=0 name dir summary
+  local data=() logs=()
+  rm -rf "$output_dir/annotated" "$output_dir/files"
+  mkdir -p "$output_dir/files"
+
+  # Take the data of passing tests only
+  for dir in "$test_dir"/*/; do
+    name=$(basename "$dir")
+    if [[ $(cut -f1 "$dir/verdict" 2>/dev/null) != pass ]]; then
+      echo "note: $name did not pass, its coverage is left out"
+      continue
+    fi
+    if [[ ! -f $dir/coverage.dat ]]; then
+      echo "error: $name passed but wrote no coverage data" >&2
+      status=1
+      continue
+    fi
+
+    # Drop the instance and module names, so that every instance of a line adds up
+    sed -e $'s/\x01page\x02[^\x01\']*//' -e $'s/\x01h\x02[^\x01\']*//' \
+      "$dir/coverage.dat" >"$dir/coverage_merged.dat"
+    data+=("$dir/coverage_merged.dat")
+    logs+=("$dir/run.log")
+  done
+  if [[ ${#data[@]} -eq 0 ]]; then
+    echo "error: no coverage data in $test_dir" >&2
+    return 1
+  fi
+  echo "== merge the data of ${#data[@]} tests"
+  verilator_coverage --write "$output_dir/all.dat" "${data[@]}"
+
+  # List the waived lines as file:line
+  : >"$output_dir/waived_lines"
+  local file selector reason matched
+  while IFS=$'\t' read -r file selector reason; do
+    [[ -z $file || $file == \#* ]] && continue
+    if [[ -z ${reason:-} ]]; then
+      echo "error: $waivers: waiver of $file $selector has no reason" >&2
+      return 1
+    fi
+    matched=$(for name in $file; do
+      if [[ -f $name ]]; then
+        awk "$selector { print FILENAME \":\" FNR }" "$name"
+      fi
+    done)
+    if [[ -z $matched ]]; then
+      echo "error: $waivers: $file $selector selects no line" >&2
+      return 1
+    fi
+    echo "$matched" >>"$output_dir/waived_lines"
+  done <"$waivers"
+
+  # Keep the points of rtl/*.sv, less the waived ones
+  awk -v rtl="$output_dir/rtl.dat" -v waived="$output_dir/waived.dat" \
+    -v lines="$output_dir/waived_lines" '
+    BEGIN { while ((getline entry < lines) > 0) skip[entry] = 1 }
+    /^#/ { print > rtl; print > waived; next }
+    {
+      match($0, /\001f\002[^\001]*/); file = substr($0, RSTART + 3, RLENGTH - 3)
+      match($0, /\001l\002[^\001]*/); line = substr($0, RSTART + 3, RLENGTH - 3)
+      if (file !~ /^rtl\/[^\/]*\.sv$/) next
+      if ((file ":" line) in skip) print > waived
+      else print > rtl
+    }' "$output_dir/all.dat"
+  echo "waived points: $(grep -c '^C' "$output_dir/waived.dat" || true)"
+
+  # Annotate the sources
+  verilator_coverage --annotate "$output_dir/annotated" --annotate-all \
+    "$output_dir/rtl.dat" >"$output_dir/annotate.log"
+
+  # Summarize each file, worst first
+  local line_figure branch_figure lp lh lt bp bh bt file_data rows=()
+  for file in rtl/*.sv; do
+    file_data=$output_dir/files/$(basename "$file" .sv).dat
+    grep -F $'\x01f\x02'"$file"$'\x01' "$output_dir/rtl.dat" >"$file_data" || true
+    if [[ ! -s $file_data ]]; then
+      rows+=("$(printf '%6s %6s  %-28s %s' - - "$file" 'no points')")
+      continue
+    fi
+    summary=$(verilator_coverage --report summary "$file_data")
+    line_figure=$(summary_figure line "$summary") || return 1
+    branch_figure=$(summary_figure branch "$summary") || return 1
+    read -r lp lh lt <<<"$line_figure"
+    read -r bp bh bt <<<"$branch_figure"
+    rows+=("$(printf '%6s %6s  %-28s lines %5d/%-5d branches %5d/%-5d' \
+      "$lp" "$bp" "$file" "$lh" "$lt" "$bh" "$bt")")
+  done
+  summary=$(verilator_coverage --report summary "$output_dir/rtl.dat")
+  line_figure=$(summary_figure line "$summary") || return 1
+  branch_figure=$(summary_figure branch "$summary") || return 1
+  read -r lp lh lt <<<"$line_figure"
+  read -r bp bh bt <<<"$branch_figure"
+  {
+    echo "  line branch  file"
+    printf '%s\n' "${rows[@]}" | sort -k1,1g -k2,2g
+    printf '%6s %6s  %-28s lines %5d/%-5d branches %5d/%-5d\n' \
+      "$lp" "$bp" total "$lh" "$lt" "$bh" "$bt"
+  } | tee "$output_dir/summary.txt"
+
+  # Compare the totals with the target
+  check_figure line "$lp" || status=1
+  check_figure branch "$bp" || status=1
+
+  # Check the cover points of the plan on the same tests
+  local point hit count=0
+  hit=$(sed -n 's/^cover \([^:]*\): [0-9]*$/\1/p' "${logs[@]}" | sort -u)
+  while read -r point; do
+    if grep -qxF "$point" <<<"$hit"; then
+      count=$((count + 1))
+    elif awk -v p="$point" '$1 == "cover" && $2 == p { found = 1 } END { exit !found }' "$gaps"; then
+      echo "cover $point: not hit, a known gap"
+    else
+      echo "cover $point: FAIL, not hit by any passing test"
+      status=1
+    fi
+  done < <(awk '/^Cover points$/ { start = NR } start && NR > start + 1 && /^---/ { exit } start' \
+    "$plan" | grep -oE '``[a-z_]+\.[a-z0-9_]+``' | tr -d '`' | sort -u)
+  echo "cover points hit: $count"
+
+  echo "report: $output_dir/summary.txt, annotated sources in $output_dir/annotated"
+  return $status
+}
+
+case ${1:-} in
+  build) build_all "$2" "$3" ;;
+  run) run_one "$2" ;;
+  report) report "$2" "$3" ;;
+  *)
+    echo "usage: $0 build LIST BUILD_DIR | run BUILD_DIR | report TEST_DIR OUTPUT_DIR" >&2
+    exit 2
+    ;;
+esac
