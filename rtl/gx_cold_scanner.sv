@@ -47,10 +47,7 @@ module gx_cold_scanner
 
   // Bank of a table line, as the decoder hashes it
   function automatic logic [BANK_W-1:0] bank_of(logic [5:0] line_bits);
-    if (BANKS == 1) begin
-      return '0;
-    end
-    return BANK_W'(line_bits[1:0] ^ line_bits[3:2] ^ line_bits[5:4]);
+    return BANK_W'(gx_bank_of(line_bits, BANKS));
   endfunction
 
   // Registered settings

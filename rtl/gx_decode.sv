@@ -181,12 +181,7 @@ module gx_decode
   end
 
   // Hash the table line to a bank
-  if (BANKS == 1) begin : g_one_bank
-    assign bank = '0;
-  end else begin : g_four_banks
-    localparam int unsigned LINE_LSB = GX_SLOT_IN_TLINE_W;
-    assign bank = pool_page[LINE_LSB+:2] ^ pool_page[LINE_LSB+2+:2] ^ pool_page[LINE_LSB+4+:2];
-  end
+  assign bank = BANK_W'(gx_bank_of(pool_page[GX_SLOT_IN_TLINE_W+:6], BANKS));
 
   // Hold one request
   assign ireq_ready = (warmup == WARM) && (!stage_valid || stage_leave);

@@ -185,6 +185,14 @@ package gx_pkg;
       cold_candidates: 2
   };
 
+  // Remap bank of a table line, the XOR of its low line-number bits
+  function automatic logic [GX_BANK_W-1:0] gx_bank_of(logic [5:0] line_bits, int unsigned banks);
+    if (banks == 1) begin
+      return '0;
+    end
+    return line_bits[1:0] ^ line_bits[3:2] ^ line_bits[5:4];
+  endfunction
+
   function automatic int unsigned gx_log2(int unsigned value);
     return (value > 1) ? $clog2(value) : 1;
   endfunction
@@ -479,7 +487,7 @@ package gx_pkg;
 
   // Cold scanner visit of one table line, and its result
   typedef struct packed {
-    logic [GX_HOST_W-1:0] host;
+    logic [GX_HOST_W-1:0]  host;
     logic [GX_TLINE_W-1:0] tline;
   } gx_scan_t;
 
