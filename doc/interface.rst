@@ -194,7 +194,9 @@ Tags
    A tag is outstanding from its request until the host sees its response, and
    a host may have all 256 tags outstanding. A request whose tag is already
    outstanding is dropped: it gets no response, it is not executed, and a
-   ``TAG_BUSY`` fault is logged. Its credit is returned.
+   ``TAG_BUSY`` fault is logged. Its credit is returned. A tag is free again
+   in the cycle in which its response is sent (``host_rsp_valid`` high), so a
+   request that reuses that tag in that same cycle is accepted.
 
 Dropped requests
    A request presented without a credit is dropped with a ``NO_CREDIT`` fault
@@ -454,6 +456,19 @@ the source channel. The wait is bounded by the time those earlier requests take
 to issue, plus two migration-class transfers paced by the share limiter (at most
 ``ceil(4096 / CLASS_SHARE)`` cycles each), plus a read and a write round trip.
 
+Copies are limited by the class share alone. Each source channel has its own
+part of the copy buffer, with room for the lines that it has read and not yet
+written: 64 lines for a far channel and 24 for a near channel. A channel whose
+round trip is R cycles can therefore keep up a copy rate of 64 / R lines per
+cycle (far) or 24 / R (near), which covers every ``CLASS_SHARE`` up to 2048
+(one half) at the far round trip of about 120 cycles and the near round trip
+of about 40. Every copy of a line is one class read on the source channel and
+one class write on the destination channel, so with enough slots busy a
+source and destination channel pair moves one page in every
+``64 * 4096 / CLASS_SHARE`` cycles (512 cycles at the default share) when no
+other class traffic uses those channels, and the pairs of the two tiers' channels
+work in parallel.
+
 A migration whose destination tier has no free frame waits for one and is not
 refused. A ``QUOTA`` command that sets a cap below the host's near occupancy is
 accepted, and the policy engine then demotes the host down to its cap (see
@@ -611,32 +626,67 @@ epoch in which it was freed and every older epoch have drained.
 Channel sharing
 ---------------
 
-Each channel issues at most one read and one write per cycle. Hosts share it by
-weighted deficit round robin with their ``HOST_WEIGHT`` registers. Each host
-has a reserved minimum of the channel's 256 trackers (``HOST_TRACKER_MIN``) and
-a maximum (``HOST_TRACKER_MAX``) and draws the rest from a shared pool. Table reads are charged
-to the host whose miss caused them.
+Each channel issues at most one read and one write per cycle. Hosts share it
+by their ``HOST_WEIGHT`` registers. Each host has a reserved minimum of the
+channel's 256 trackers (``HOST_TRACKER_MIN``) and a maximum
+(``HOST_TRACKER_MAX``) and draws the rest from a shared pool.
 
 Table, list and copy traffic form a traffic class with priority over hosts,
 limited by a share limiter per direction: in any window of 4,096 cycles, class
 transfers in one direction never exceed ``CLASS_SHARE`` (default 512, one
 eighth). The limiter paces issue evenly. The class issues at most one transfer
 every two cycles in each direction, so a ``CLASS_SHARE`` above 2048 acts as
-2048.
+2048. When ``CLASS_SHARE`` is changed, a window that contains the change holds
+at most as many class transfers as the larger of the old and the new share
+allows.
+
+Guaranteed rate
+   Every point where hosts are arbitrated (the arbiter of each remap bank and
+   the host arbiter of each channel, per direction) keeps a rate counter per
+   host. Let W be the sum of the weights of the enabled hosts, where an
+   enabled host with a ``HOST_WEIGHT`` of 0 counts as 1, and B the
+   ``RATE_BURST`` register (default 16). In every cycle offered to hosts, that
+   is, not taken by class traffic or by a remap write, host h's counter gains
+   its weight q(h). Each grant charged to h takes W away. The counter stays
+   within -B W and +B W. A host is within its rate while its counter is at
+   least W, or while its queue at that arbiter has been empty in one of the
+   last ``RATE_WINDOW`` cycles (default 64). Hosts within their rate are
+   granted first, by weighted deficit round robin among them. The other hosts
+   are granted, by weighted deficit round robin among them, only in a cycle in
+   which no host within its rate has an eligible head. The arbiter therefore
+   stays work-conserving.
+
+Charges
+   A grant is charged to a host for its own requests and for the work done for
+   its pages: its remap fills and replays, the remap writes that its
+   operations cause, the table reads of its misses, and both transfers of a
+   copy of one of its pages (the read on the source channel and the write on
+   the destination channel). A copy transfer and a table read are charged in
+   the channel where they issue, in the direction of the transfer.
+
+Table reads in the class are kept in one queue per host, and the next one is
+picked by the same two tiers, so a miss of one host never waits behind another
+host's table reads. Copies whose line has a held write go ahead of other class
+traffic.
 
 A host h that always has an eligible head is granted, in each direction, at
-least once in every
+least once in every T(h) cycles. Let s be the effective ``CLASS_SHARE``, and
+c(h) the number of grants charged to h for work other than its own requests
+within the interval. Then
 
 .. math::
 
-   T(h) = \left\lfloor \frac{4096 \, (1 + \sum_{i \ne h} q_i) + 4095 + s}{4096 - s} \right\rfloor
+   T(h) = \left\lceil \frac{4096 \left( \left\lceil \frac{(B + 1) W}{q(h)}
+   \right\rceil + \sum_{i \ne h} \hat q_i + c(h) \, \frac{W}{q(h)} \right)
+   + 4095}{4096 - s} \right\rceil
 
-cycles, where :math:`q_i` is the ``HOST_WEIGHT`` of host i (a weight of 0 counts
-as 1) and s is ``CLASS_SHARE``. The bound assumes that the memory accepts every
-cycle, that h waits for no hazard, tracker or write data, and that no table
-read is charged to h. Each table read charged to h adds one line to it. With
-weights 1, 2, 3, 4, 1, 1, 2, 4 and the default share, T is 21 cycles for a host
-of weight 1 and 18 for a host of weight 4.
+where :math:`\hat q_i` is the weight of host i, bounded by the same rule as the
+deficit round robin quantum. The first term is the longest time a host at the
+counter floor needs to climb to W, and the second the longest turn of the other
+hosts of the upper tier. The bound assumes that the memory accepts every
+cycle, and that h waits for no hazard, tracker or write data. A head cancelled
+on a hazard or for lack of a tracker and then granted again returns its charge,
+so a refunded grant of another host takes no cycle from h's bound.
 
 Latency
 -------

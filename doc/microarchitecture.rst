@@ -81,18 +81,20 @@ Hit path
    * - 4
      - Bank arbitration and admission
    * - 5
-     - Tag and entry RAM read, all ways in parallel
+     - RAM address registered, tag and entry RAM read of all ways
    * - 6
-     - Way select
+     - Tag compare, forwarding from the write queue
    * - 7
-     - Translation stage
+     - Way select, entry pick, MSHR and slot matches
    * - 8
-     - Sub-queue write in the channel (bypass when empty)
+     - Translation stage
    * - 9
-     - Hazard compare, head selection
+     - Sub-queue write in the channel (bypass when empty)
    * - 10
-     - Weighted deficit round robin, tracker allocation
+     - Hazard compare, head selection
    * - 11
+     - Weighted deficit round robin, tracker allocation
+   * - 12
      - AR or AW valid
 
 The response path takes at most four cycles from an R beat to the host
@@ -211,14 +213,37 @@ have drained.
 Remap bank
 ----------
 
-Bank arbitration drives the RAM addresses in cycle 4. The tags and entries of
-every way are read and compared in cycle 5. Forwarding, the entry pick and the
-MSHR and slot matches happen in cycle 6, and the translation stage in cycle 7
-registers its outputs, so a sub-queue append is seen in cycle 8. Operations in
-the RAM-read stage also take the change made in the previous cycle, because the
-RAM returns old data when a set is read and written in the same cycle. Two
-fills or relocks of one set are never in the read and way-select stages
-together.
+Bank arbitration in cycle 4 registers the granted operation, and the register
+drives the RAM address in cycle 5. The tags and entries of every way are read
+in cycle 5 and compared in cycle 6. Forwarding, the entry pick and the MSHR and
+slot matches happen in cycle 7, and the translation stage in cycle 8 registers
+its outputs, so a sub-queue append is seen in cycle 9.
+
+The tag and entry arrays of each way sit on single-port SRAM macros, which
+have no write mask, so the translation stage never writes part of a line.
+Every change that it makes to a line other than to its accessed bits (fill,
+install, commit, abort, lock and relock) is formed as the whole new line and
+its tag, and enters a write queue of four lines per bank. A queued write takes
+the RAM port in a cycle in which no operation reads it. The bank arbiter grants
+nothing in a cycle in which the write queue holds a line, so the RAM port is
+free for the head of the queue in the next cycle. Such a cycle is a write
+bubble. An operation that can write a line is granted only while the queue has
+room for it and for every such operation ahead of it in the pipeline, so the
+translation stage never waits for the queue. The bubble is charged, in the
+bank's rate counters, to the host that the operation is charged to, when the
+operation is granted.
+
+An operation in cycle 6 or 7 compares its set with every line in the write
+queue and with the line that the translation stage writes in the same cycle.
+The newest matching line replaces the way read from the RAM, so an operation
+always sees every change made before it reached the translation stage. Two
+changes to one way of one set can be queued at once, and forwarding takes the
+newer.
+
+The accessed bits of each way sit in a RAM of their own with one write enable
+per bit, so the translation stage sets or clears a bit without writing the
+entry and without a bubble. The valid, dirty, pin and replacement bits are
+kept in flops.
 
 The cycle model of the bank pipeline found two more rules, which the RTL
 follows. A way whose line has an MSHR with replays pending is never chosen as a
@@ -227,9 +252,7 @@ A fill is granted only while the write-back buffer has room for the victim of
 every fill in the pipeline. A lookup or migration operation whose table line
 has an open MSHR parks on it even on a hit.
 
-The accessed bits of each way sit in a RAM of their own with one write enable
-per bit, so the translation stage sets or clears a bit without writing the
-entry. Each host has eight miss-buffer entries in each bank. At most two
+Each host has eight miss-buffer entries in each bank. At most two
 migration operations or scanner visits that can miss are in a bank at once, and
 two MSHRs are kept back for them. Migration operations get at most one grant in
 four while hosts wait. An accepted migration operation waits one cycle in an
@@ -367,6 +390,41 @@ check compares the host and a 12-bit fold of the line address, so a collision
 of two lines only delays a head. Only one class transfer per direction waits
 for acceptance at a time. Room in the copy-read queue rotates between hosts, so
 a host whose only waiting head is a token is not starved.
+
+Each host arbiter of the channel (reads and writes) keeps the rate counters of
+*Channel sharing* in the interface specification. The upper tier is the set of
+hosts within their rate that have an eligible head. The weighted deficit round
+robin runs over that set when it is not empty, and over every host with an
+eligible head otherwise. A counter takes the charge of a grant in the cycle
+after the grant, and a refunded grant gives it back.
+
+The class queue holds table reads in one queue per host, and list reads, list
+writes, write-backs and copies in queues of their own. The table-read queue to
+serve next is picked by the two tiers of the host arbiter, and the class charges
+its table reads and copy transfers to their hosts' counters. Copies of a line
+with a held write go first.
+
+Copy buffer
+-----------
+
+The copy buffer is split per source channel. Each part takes one line in and
+gives one line out in every cycle, on two single-port macros interleaved by
+line number, and holds 64 lines for a far channel and 24 for a near channel.
+A copy read is issued only with a line of its channel's part reserved. The
+class keeps a reserved set of trackers for copies that covers the default
+share, and copies above it draw trackers from the shared pool like a host.
+
+RAMs
+----
+
+Every array over 4,096 bits sits behind ``gx_ram_1p`` or ``gx_ram_1r1w``, which
+map it to the PDK's macros in synthesis. A wrapper adds no register of the
+RAM's width. Read data is valid in the cycle after the read and only then, so a
+user that needs it later registers it in its own pipeline. A two-port RAM is
+never read at an address in the cycle in which that address is written, and the
+wrapper asserts it. Single-port macros are used wherever the access pattern
+allows one access per cycle, and two-port register files only where a read and
+a write must happen in the same cycle.
 
 Free frames
 -----------
