@@ -30,12 +30,16 @@ module gx_csr_file
   localparam logic [4:0] EPOCH_LOG2_RESET = 5'd22;
   localparam logic [12:0] CLASS_SHARE_RESET = 13'd512;
   localparam logic [GX_WEIGHT_W-1:0] WEIGHT_RESET = GX_WEIGHT_W'(1);
+  localparam logic [GX_RATE_BURST_W-1:0] RATE_BURST_RESET = GX_RATE_BURST_W'(16);
+  localparam logic [GX_RATE_WINDOW_W-1:0] RATE_WINDOW_RESET = GX_RATE_WINDOW_W'(64);
 
   function automatic gx_regs_t regs_reset_value();
     gx_regs_t value;
     value = '0;
     value.class_share = CLASS_SHARE_RESET;
     value.epoch_period_log2 = EPOCH_LOG2_RESET;
+    value.rate_burst = RATE_BURST_RESET;
+    value.rate_window = RATE_WINDOW_RESET;
     for (int host = 0; host < CFG.hosts; host++) begin
       value.host[host].weight = WEIGHT_RESET;
     end

@@ -47,6 +47,8 @@ package gx_pkg;
   localparam int unsigned GX_EPOCH_W = 2;
   localparam int unsigned GX_SOURCE_W = 12;
   localparam int unsigned GX_WEIGHT_W = 8;
+  localparam int unsigned GX_RATE_BURST_W = 6;
+  localparam int unsigned GX_RATE_WINDOW_W = 10;
 
   // Hot and cold page tracking
   localparam int unsigned GX_HIST_BINS = 16;
@@ -77,6 +79,9 @@ package gx_pkg;
     int unsigned xq_depth;
     int unsigned class_depth;
     int unsigned copy_buffers;
+    int unsigned copy_lines_near;
+    int unsigned copy_lines_far;
+    int unsigned write_queue_depth;
     int unsigned stack_top;
     int unsigned dfq_top;
     int unsigned pin_entries;
@@ -109,6 +114,9 @@ package gx_pkg;
       xq_depth: 8,
       class_depth: 4,
       copy_buffers: 64,
+      copy_lines_near: 24,
+      copy_lines_far: 64,
+      write_queue_depth: 4,
       stack_top: 64,
       dfq_top: 32,
       pin_entries: 64,
@@ -141,6 +149,9 @@ package gx_pkg;
       xq_depth: 8,
       class_depth: 4,
       copy_buffers: 16,
+      copy_lines_near: 24,
+      copy_lines_far: 64,
+      write_queue_depth: 4,
       stack_top: 64,
       dfq_top: 32,
       pin_entries: 64,
@@ -175,6 +186,9 @@ package gx_pkg;
       xq_depth: 2,
       class_depth: 2,
       copy_buffers: 2,
+      copy_lines_near: 2,
+      copy_lines_far: 2,
+      write_queue_depth: 2,
       stack_top: 4,
       dfq_top: 2,
       pin_entries: 2,
@@ -606,6 +620,8 @@ package gx_pkg;
     logic [3:0] sample_log2;
     logic promote_enable;
     logic swap_enable;
+    logic [GX_RATE_BURST_W-1:0] rate_burst;
+    logic [GX_RATE_WINDOW_W-1:0] rate_window;
   } gx_regs_t;
 
 endpackage
