@@ -83,11 +83,6 @@ data corruption or hang.
        and then granted again adds a cycle to the wait of host h, as a table
        read charged to h does, and the formal proof assumes no refunds. The
        bound should count those cycles.
-   * - A request in the cycle of its tag's response
-     - Specification gap
-     - *Tags* does not say whether a request that reuses a tag in the cycle
-       in which that tag's response is sent is accepted. The block accepts it,
-       and the formal harness of the host ports follows the block.
    * - Line and branch coverage
      - Not in CI, not run on the current design
      - ``make coverage`` measures line and branch coverage of ``rtl/*.sv`` on
