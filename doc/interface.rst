@@ -191,12 +191,14 @@ Request credits
    port.
 
 Tags
-   A tag is outstanding from its request until the host sees its response, and
-   a host may have all 256 tags outstanding. A request whose tag is already
-   outstanding is dropped: it gets no response, it is not executed, and a
-   ``TAG_BUSY`` fault is logged. Its credit is returned. A tag is free again
-   in the cycle in which its response is sent (``host_rsp_valid`` high), so a
-   request that reuses that tag in that same cycle is accepted.
+   A tag is outstanding from the cycle in which its request is accepted up
+   to, but not including, the cycle in which its response is sent
+   (``host_rsp_valid`` high) or dropped by a flush, and a host may have all 256
+   tags outstanding. A request that reuses a tag in the cycle in which that
+   tag's response is sent is therefore accepted. Every tag of a port is free
+   while its ``flush_done`` is high. A request whose tag is outstanding is
+   dropped: it gets no response, it is not executed, and a ``TAG_BUSY`` fault
+   is logged. Its credit is returned.
 
 Dropped requests
    A request presented without a credit is dropped with a ``NO_CREDIT`` fault
