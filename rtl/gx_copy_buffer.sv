@@ -38,34 +38,35 @@ module gx_copy_buffer
 );
 
   localparam int unsigned SLOTS = CFG.slots;
+  localparam int unsigned NEAR_CHANS = CFG.near_chans;
   localparam int unsigned CHANS = CFG.near_chans + CFG.far_chans;
   localparam int unsigned CHAN_W = gx_log2(CHANS);
   localparam int unsigned SLOT_INDEX_W = gx_log2(SLOTS);
-  localparam int unsigned ENTRIES = CFG.copy_buffers / CHANS;
-  localparam int unsigned RAM_DEPTH = (ENTRIES < 2) ? 2 : ENTRIES;
-  localparam int unsigned ENTRY_W = $clog2(RAM_DEPTH);
-  localparam int unsigned FREE_W = $clog2(ENTRIES + 1) + 1;
+  localparam int unsigned BANKS = 2;
 
   typedef struct packed {
-    logic [ENTRY_W-1:0]   entry;
     logic [GX_SLOT_W-1:0] slot;
     logic [GX_LINE_W-1:0] line;
-  } filled_t;
+  } tag_t;
 
-  if (ENTRIES < 1 || CFG.copy_buffers % CHANS != 0) begin : g_size_check
-    $error("gx_copy_buffer: copy_buffers must be a nonzero multiple of the channel count");
+  typedef struct packed {
+    logic [CHAN_W-1:0]     target;
+    logic [GX_CADDR_W-1:0] caddr;
+    logic [GX_SLOT_W-1:0]  slot;
+    logic [GX_LINE_W-1:0]  line;
+  } out_t;
+
+  if (CFG.copy_lines_near < 2 || CFG.copy_lines_far < 2 || CFG.copy_lines_near % 2 != 0
+      || CFG.copy_lines_far % 2 != 0) begin : g_size_check
+    $error("gx_copy_buffer: each part needs an even number of lines, at least two");
   end
 
-  logic [CHANS-1:0][GX_DATA_W-1:0] read_data;
   logic [CHANS-1:0] out_valid;
   logic [CHANS-1:0] out_taken;
-  logic [CHANS-1:0][CHAN_W-1:0] out_target;
-  logic [CHANS-1:0][GX_CADDR_W-1:0] out_caddr;
-  logic [CHANS-1:0][GX_SLOT_W-1:0] out_slot;
-  logic [CHANS-1:0][GX_LINE_W-1:0] out_line;
+  out_t [CHANS-1:0] out_line;
+  logic [CHANS-1:0][GX_DATA_W-1:0] out_data;
   logic [CHANS-1:0][SLOTS-1:0] partition_grant;
   logic [CHANS-1:0][SLOTS-1:0] partition_reclaim;
-  logic [CHANS-1:0] store_lost;
   logic [CHANS-1:0][CHAN_W-1:0] port_pick;
 
   // Slice of a slot number that indexes the slot arrays
@@ -75,28 +76,51 @@ module gx_copy_buffer
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // One partition per source channel, since each channel returns at most one
-  // line per cycle and the RAM has one write port.
+  // One part per source channel, since each channel returns at most one line
+  // per cycle. A part keeps its lines on two single-port RAMs, and a line that
+  // arrives goes to the RAM that is not read in that cycle.
   for (genvar part = 0; part < CHANS; part++) begin : g_part
+    localparam int unsigned LINES = (part < NEAR_CHANS) ? CFG.copy_lines_near : CFG.copy_lines_far;
+    localparam int unsigned HALF = LINES / 2;
+    localparam int unsigned RAM_DEPTH = (HALF < 2) ? 2 : HALF;
+    localparam int unsigned INDEX_W = $clog2(RAM_DEPTH);
+    localparam int unsigned FILL_W = $clog2(HALF + 1);
+    localparam int unsigned FREE_W = $clog2(LINES + 1) + 1;
+    localparam logic [INDEX_W-1:0] LAST_INDEX = INDEX_W'(HALF - 1);
+
     logic [FREE_W-1:0] free_count;
-    logic [ENTRIES-1:0] entry_free;
-    logic [ENTRIES-1:0] entry_pick;
-    logic [ENTRY_W-1:0] entry_index;
     logic [SLOTS-1:0] credit_candidates;
     logic [SLOTS-1:0] credit_arb_grant;
     logic credit_arb_valid;
     logic credit_give;
     logic [SLOTS-1:0] reclaim_candidates;
     logic [SLOTS-1:0] reclaim_pick;
-    logic fifo_push_ready;
-    filled_t fill;
-    logic head_valid;
-    filled_t head;
+
+    logic [BANKS-1:0][FILL_W-1:0] filled;
+    logic [BANKS-1:0][INDEX_W-1:0] write_index;
+    logic [BANKS-1:0][INDEX_W-1:0] read_index;
+    tag_t tags[BANKS][HALF];
+    logic [BANKS-1:0][GX_DATA_W-1:0] ram_data;
+    logic write_bank;
+    logic read_bank;
+    logic read_any;
+    tag_t head;
+    logic head_aborted;
     logic head_pop;
     logic head_discard;
     logic head_read;
+    logic [BANKS-1:0] bank_write;
+    logic [BANKS-1:0] bank_read;
 
-    // Select the slots reserving in this partition
+    logic stage_valid;
+    logic stage_bank;
+    out_t stage_line;
+    logic hold_valid;
+    out_t hold_line;
+    logic [GX_DATA_W-1:0] hold_data;
+    logic out_room;
+
+    // Select the slots reserving in this part
     always_comb begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         credit_candidates[slot]  = credit_request[slot] && slot_source[slot] == CHAN_W'(part);
@@ -125,109 +149,157 @@ module gx_copy_buffer
     assign reclaim_pick = reclaim_candidates & (~reclaim_candidates + SLOTS'(1));
     assign partition_reclaim[part] = reclaim_pick;
 
-    // Pick the lowest free entry for arriving data
-    assign entry_pick = entry_free & (~entry_free + ENTRIES'(1));
+    // Write an arriving line to the emptier RAM
+    // Reservations keep the lines held below LINES when a line arrives, so the
+    // emptier RAM always has room.
+    assign write_bank = filled[1] < filled[0];
+
+    // Read from the other RAM, or from the fuller one when nothing arrives
+    // The fuller RAM holds a line whenever either does, so reads never wait
+    // for a write.
     always_comb begin
-      entry_index = '0;
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        entry_index |= entry_pick[entry] ? ENTRY_W'(entry) : '0;
+      if (store_valid[part]) begin
+        read_bank = !write_bank;
+      end else begin
+        read_bank = filled[1] > filled[0];
       end
+      read_any = filled[read_bank] != '0;
+      head = tags[read_bank][read_index[read_bank]];
     end
-    assign store_lost[part] = store_valid[part] && entry_free == '0;
-    assign fill.entry = entry_index;
-    assign fill.slot = store_slot[part];
-    assign fill.line = store_line[part];
 
-    gx_ram_1r1w #(
-        .WIDTH(GX_DATA_W),
-        .DEPTH(RAM_DEPTH),
-        .WRITE_EN_W(1)
-    ) u_ram (
-        .clk(clk),
-        .read_enable(head_read),
-        .read_address(head.entry),
-        .read_data(read_data[part]),
-        .write_enable(store_valid[part]),
-        .write_address(entry_index),
-        .write_data(store_data[part])
-    );
-
-    // Queue filled entries in arrival order
-    gx_fifo #(
-        .T(filled_t),
-        .DEPTH(ENTRIES)
-    ) u_filled (
-        .clk(clk),
-        .rst_n(rst_n),
-        .push_valid(store_valid[part]),
-        .push_ready(fifo_push_ready),
-        .push_data(fill),
-        .pop_valid(head_valid),
-        .pop_ready(head_pop),
-        .pop_data(head),
-        // verilator lint_off PINCONNECTEMPTY
-        .count()
-        // verilator lint_on PINCONNECTEMPTY
-    );
-
-    // Read the head into the output stage, or drop it for an aborted slot
-    assign head_pop = head_valid && (!out_valid[part] || out_taken[part]);
-    assign head_discard = head_pop && slot_aborted[slot_index(head.slot)];
-    assign head_read = head_pop && !head_discard;
+    // Hand the head to the output stage, or drop it for an aborted slot
+    // A line is read only when the output stage will be empty in the next
+    // cycle, because the RAM data is valid in that cycle alone.
+    assign out_room = (32'(hold_valid) + 32'(stage_valid)) == (out_taken[part] ? 1 : 0);
+    assign head_aborted = slot_aborted[slot_index(head.slot)];
+    assign head_discard = read_any && head_aborted;
+    assign head_read = read_any && !head_aborted && out_room;
+    assign head_pop = head_discard || head_read;
     assign discard_valid[part] = head_discard;
     assign discard_slot[part] = head.slot;
 
-    // Track free entries and reservations
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      assign bank_write[bank] = store_valid[part] && write_bank == 1'(bank);
+      assign bank_read[bank]  = head_read && read_bank == 1'(bank);
+
+      gx_ram_1p #(
+          .WIDTH(GX_DATA_W),
+          .DEPTH(RAM_DEPTH)
+      ) u_ram (
+          .clk(clk),
+          .enable(bank_write[bank] || bank_read[bank]),
+          .write(bank_write[bank]),
+          .address(bank_write[bank] ? write_index[bank] : read_index[bank]),
+          .write_data(store_data[part]),
+          .read_data(ram_data[bank])
+      );
+
+      // Step the ring of this RAM
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          filled[bank] <= '0;
+          write_index[bank] <= '0;
+          read_index[bank] <= '0;
+        end else begin
+          filled[bank] <= filled[bank] + FILL_W'(bank_write[bank])
+              - FILL_W'(head_pop && read_bank == 1'(bank));
+          if (bank_write[bank]) begin
+            write_index[bank] <= (write_index[bank] == LAST_INDEX) ? '0 : write_index[bank] + 1'b1;
+          end
+          if (head_pop && read_bank == 1'(bank)) begin
+            read_index[bank] <= (read_index[bank] == LAST_INDEX) ? '0 : read_index[bank] + 1'b1;
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (bank_write[bank]) begin
+          tags[bank][write_index[bank]] <= '{slot: store_slot[part], line: store_line[part]};
+        end
+      end
+
+`ifndef SYNTHESIS
+      a_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bank_write[bank] |-> 32'(filled[bank]) < HALF);
+
+      a_one_access :
+      assert property (@(posedge clk) disable iff (!rst_n) !(bank_write[bank] && bank_read[bank]));
+`endif
+    end
+
+    // Count free reservations
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        free_count <= FREE_W'(ENTRIES);
-        entry_free <= '1;
+        free_count <= FREE_W'(LINES);
       end else begin
         free_count <= free_count - FREE_W'(credit_give) + FREE_W'(release_valid[part])
             + FREE_W'(reclaim_pick != '0) + FREE_W'(head_pop);
-        for (int entry = 0; entry < ENTRIES; entry++) begin
-          if (store_valid[part] && entry_pick[entry]) begin
-            entry_free[entry] <= 1'b0;
-          end else if (head_pop && head.entry == ENTRY_W'(entry)) begin
-            entry_free[entry] <= 1'b1;
+      end
+    end
+
+    // Register the line read this cycle, and hold it while its port waits
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stage_valid <= 1'b0;
+        stage_bank  <= 1'b0;
+        stage_line  <= '0;
+        hold_valid  <= 1'b0;
+        hold_line   <= '0;
+      end else begin
+        stage_valid <= head_read;
+        if (head_read) begin
+          stage_bank <= read_bank;
+          stage_line <= '{
+              target: slot_target[slot_index(head.slot)],
+              caddr: {slot_target_page[slot_index(head.slot)], head.line},
+              slot: head.slot,
+              line: head.line
+          };
+        end
+        if (hold_valid) begin
+          hold_valid <= !out_taken[part] || stage_valid;
+          if (out_taken[part] && stage_valid) begin
+            hold_line <= stage_line;
+          end
+        end else begin
+          hold_valid <= stage_valid && !out_taken[part];
+          if (stage_valid) begin
+            hold_line <= stage_line;
           end
         end
       end
     end
 
-    // Hold the line being written out
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        out_valid[part]  <= 1'b0;
-        out_target[part] <= '0;
-        out_caddr[part]  <= '0;
-        out_slot[part]   <= '0;
-        out_line[part]   <= '0;
-      end else begin
-        if (head_read) begin
-          out_valid[part]  <= 1'b1;
-          out_target[part] <= slot_target[slot_index(head.slot)];
-          out_caddr[part]  <= {slot_target_page[slot_index(head.slot)], head.line};
-          out_slot[part]   <= head.slot;
-          out_line[part]   <= head.line;
-        end else if (out_taken[part]) begin
-          out_valid[part] <= 1'b0;
-        end
+    always_ff @(posedge clk) begin
+      if (hold_valid ? (out_taken[part] && stage_valid) : stage_valid) begin
+        hold_data <= ram_data[stage_bank];
       end
     end
 
-`ifndef SYNTHESIS
-    a_store_has_entry :
-    assert property (@(posedge clk) disable iff (!rst_n) !store_lost[part]);
+    assign out_valid[part] = hold_valid || stage_valid;
+    assign out_line[part]  = hold_valid ? hold_line : stage_line;
+    assign out_data[part]  = hold_valid ? hold_data : ram_data[stage_bank];
 
-    a_store_fifo_room :
-    assert property (@(posedge clk) disable iff (!rst_n) store_valid[part] |-> fifo_push_ready);
+`ifndef SYNTHESIS
+    a_store_has_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        store_valid[part] |-> 32'(filled[0]) + 32'(filled[1]) < LINES);
 
     a_free_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) <= ENTRIES);
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) <= LINES);
 
     a_reservations_fit :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) <= $countones(entry_free));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(free_count) + 32'(filled[0]) + 32'(filled[1]) <= LINES);
+
+    a_stage_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hold_valid && stage_valid |-> out_taken[part]);
+
+    a_fuller_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (filled[0] != '0 || filled[1] != '0) |-> read_any);
 `endif
   end
 
@@ -256,7 +328,7 @@ module gx_copy_buffer
 
     always_comb begin
       for (int part = 0; part < CHANS; part++) begin
-        request[part] = out_valid[part] && out_target[part] == CHAN_W'(chan);
+        request[part] = out_valid[part] && out_line[part].target == CHAN_W'(chan);
       end
     end
 
@@ -280,10 +352,10 @@ module gx_copy_buffer
     always_comb begin
       creq[chan] = '0;
       creq[chan].kind = GX_CLS_COPY_WRITE;
-      creq[chan].caddr = out_caddr[pick];
+      creq[chan].caddr = out_line[pick].caddr;
       creq[chan].unit = GX_SRC_MIGRATE;
-      creq[chan].source = {out_slot[pick], out_line[pick]};
-      creq[chan].data = read_data[pick];
+      creq[chan].source = {out_line[pick].slot, out_line[pick].line};
+      creq[chan].data = out_data[pick];
     end
 
     always_ff @(posedge clk or negedge rst_n) begin

@@ -78,9 +78,8 @@ module gx_migrate_slot
   localparam int unsigned BANK_W = gx_log2(BANKS);
   localparam int unsigned LINES = GX_LINES_PER_PAGE;
   localparam int unsigned LINE_COUNT_W = GX_LINE_W + 1;
-  localparam int unsigned ENTRIES = CFG.copy_buffers / CHANS;
-  localparam int unsigned OUTSTANDING_W = $clog2(ENTRIES + 1) + 1;
-  localparam int unsigned CREDIT_MAX = (ENTRIES < 2) ? ENTRIES : 2;
+  localparam int unsigned OUTSTANDING_W = LINE_COUNT_W + 1;
+  localparam int unsigned CREDIT_MAX = 2;
   localparam int unsigned CREDIT_W = 2;
   localparam int unsigned HELD_W = $clog2(2 * CFG.xq_depth + 1) + 1;
   localparam int unsigned HELD_DONE_W = $clog2(CHANS + 1);

@@ -200,6 +200,16 @@ module tb_migrate_bench
   int count_held = 0;
   int count_faults = 0;
   int count_abort_busy = 0;
+
+  // Copy buffer model, per source channel
+  int buffer_held[NC];
+  int buffer_held_max[NC];
+  int buffer_flight_max[NC];
+  int buffer_both_run[NC];
+  int buffer_both_run_max[NC];
+  int buffer_discards = 0;
+  bit buffer_full_seen[NC];
+  int busy_all_cycles = 0;
   int count_commit_timed = 0;
   int commit_wait_max = 0;
 
@@ -271,6 +281,10 @@ module tb_migrate_bench
     int tline = number >> 4;
     if (BANKS == 1) return 0;
     return (tline & 3) ^ ((tline >> 2) & 3) ^ ((tline >> 4) & 3);
+  endfunction
+
+  function automatic int part_lines(int chan);
+    return (chan < NN) ? CFG.copy_lines_near : CFG.copy_lines_far;
   endfunction
 
   function automatic int chan_of(int tier, int frame);
@@ -398,6 +412,7 @@ module tb_migrate_bench
 
   // Start state, as after table-init
   function automatic void reset_models();
+    for (int chan = 0; chan < NC; chan++) buffer_held[chan] = 0;
     for (int index = 0; index < PAGES; index++) begin
       table_entry[index] = '0;
       table_entry[index].tier = GX_TIER_FAR;
@@ -701,6 +716,83 @@ module tb_migrate_bench
       bank_queue[bank].push_back('{op: op, due: bank_due[bank]});
     end
   endfunction
+
+  // Follow the lines each copy buffer part holds
+  // A part holds a line from its read result until its copy write is taken or
+  // the line is dropped for an aborted slot. Two lines more can sit in the
+  // output stage once their reservations are returned.
+  function automatic void observe_buffer();
+    int stored[NC];
+    int handed[NC];
+    int flight[NC];
+    int slot;
+    bit all_busy = 1'b1;
+    for (int chan = 0; chan < NC; chan++) begin
+      stored[chan] = 0;
+      handed[chan] = 0;
+      flight[chan] = 0;
+    end
+    for (int chan = 0; chan < NC; chan++) begin
+      slot = int'(cres[chan].source[GX_LINE_W+:GX_SLOT_W]);
+      if (cres_valid[chan] && cres[chan].unit == GX_SRC_MIGRATE && cres[chan].kind == GX_CLS_COPY_READ
+          && cres[chan].status == GX_CRES_OKAY && slot_view[slot].active
+          && !slot_view[slot].aborted) begin
+        stored[chan]++;
+      end
+      if (creq_valid[chan] && creq_ready[chan]) begin
+        slot = int'(creq[chan].source[GX_LINE_W+:GX_SLOT_W]);
+        handed[chan_of(record[slot].src_tier, record[slot].src_frame)]++;
+      end
+      if (dut.discard_valid[chan]) begin
+        handed[chan]++;
+        buffer_discards++;
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (record[s].valid && record[s].installed) begin
+        flight[chan_of(record[s].src_tier, record[s].src_frame)] += record[s].tokens_live;
+      end
+      all_busy &= slot_view[s].active && !slot_view[s].aborted;
+    end
+    if (all_busy) busy_all_cycles++;
+    for (int chan = 0; chan < NC; chan++) begin
+      buffer_held[chan] += stored[chan] - handed[chan];
+      check(buffer_held[chan] >= 0 && buffer_held[chan] <= part_lines(chan) + 2, $sformatf(
+            "copy buffer part %0d holds %0d lines", chan, buffer_held[chan]));
+      check(
+          buffer_held[chan] + flight[chan] <= part_lines(chan) + 2, $sformatf(
+          "part %0d: %0d lines held and %0d reads in flight", chan, buffer_held[chan], flight[chan]
+          ));
+      if (buffer_held[chan] > buffer_held_max[chan]) buffer_held_max[chan] = buffer_held[chan];
+      if (buffer_held[chan] + flight[chan] > buffer_flight_max[chan]) begin
+        buffer_flight_max[chan] = buffer_held[chan] + flight[chan];
+      end
+      if (buffer_held[chan] >= part_lines(chan)) buffer_full_seen[chan] = 1'b1;
+      buffer_both_run[chan] = (stored[chan] != 0 && handed[chan] != 0) ?
+          buffer_both_run[chan] + 1 : 0;
+      if (buffer_both_run[chan] > buffer_both_run_max[chan]) begin
+        buffer_both_run_max[chan] = buffer_both_run[chan];
+      end
+    end
+  endfunction
+
+  function automatic void clear_buffer_stats();
+    for (int chan = 0; chan < NC; chan++) begin
+      buffer_held_max[chan] = 0;
+      buffer_flight_max[chan] = 0;
+      buffer_both_run[chan] = 0;
+      buffer_both_run_max[chan] = 0;
+      buffer_full_seen[chan] = 1'b0;
+    end
+    busy_all_cycles = 0;
+  endfunction
+
+  task automatic check_buffer_empty(string phase);
+    for (int chan = 0; chan < NC; chan++) begin
+      check(buffer_held[chan] == 0, $sformatf(
+            "%s: copy buffer part %0d still holds %0d lines", phase, chan, buffer_held[chan]));
+    end
+  endtask
 
   // Check and answer copy writes
   function automatic void observe_writes();
@@ -1108,6 +1200,7 @@ module tb_migrate_bench
       mreq_valid <= send_queue.size() != 0;
       mreq <= (send_queue.size() != 0) ? send_queue[0] : '0;
     end else begin
+      observe_buffer();
       observe_request();
       observe_done();
       observe_frames();
@@ -1237,8 +1330,9 @@ module tb_migrate_bench
     fatal = 1'b0;
     #0.1 rst_n = 1'b0;
     reset_models();
-    $display("tb_migrate: %0d hosts, %0d banks, %0d+%0d channels, %0d slots, %0d copy buffers",
-             HOSTS, BANKS, NN, NF, SLOTS, CFG.copy_buffers);
+    $display(
+        "tb_migrate: %0d hosts, %0d banks, %0d+%0d channels, %0d slots, copy lines %0d near and %0d far",
+        HOSTS, BANKS, NN, NF, SLOTS, CFG.copy_lines_near, CFG.copy_lines_far);
     wait_cycles(5);
     rst_n = 1'b1;
     wait_cycles(2);
@@ -1331,19 +1425,89 @@ module tb_migrate_bench
     wait_idle("concurrent");
     check(count_committed == base + SLOTS, "not every concurrent migration committed");
     check_frames("concurrent");
+    check_buffer_empty("concurrent");
     quiet_knobs();
     report_phase("concurrent slots");
+
+    // Every slot copying with open ports: reads in flight up to a part's lines, and parts
+    // that take one line in and give one out in the same cycles
+    clear_buffer_stats();
+    mop_ready_percent = 100;
+    creq_ready_percent = 100;
+    queue_latency = 1;
+    bank_latency = 2;
+    foreign_percent = 0;
+    base = count_committed;
+    index = 0;
+    for (int page = 0; page < PAGES && index < SLOTS; page++) begin
+      if (tier_of(page) == 1) begin
+        request(page, 0);
+        index++;
+      end
+    end
+    wait_idle("open ports");
+    check(count_committed == base + SLOTS, "not every migration with open ports committed");
+    check_buffer_empty("open ports");
+    index = 0;
+    for (int chan = 0; chan < NC; chan++) begin
+      $display(
+          "part %0d: %0d lines, %0d held at most, %0d reads and lines at most, %0d cycles in and out in a row",
+          chan, part_lines(chan), buffer_held_max[chan], buffer_flight_max[chan],
+          buffer_both_run_max[chan]);
+      if (buffer_both_run_max[chan] > index) index = buffer_both_run_max[chan];
+    end
+    $display("all %0d slots copying in %0d cycles", SLOTS, busy_all_cycles);
+    check(busy_all_cycles > 0, "the slots were never all copying at once");
+    check(index >= 16, $sformatf(
+          "no part took a line in and gave one out for 16 cycles in a row (%0d)", index));
+    index = 0;
+    for (int chan = 0; chan < NC; chan++) begin
+      if (buffer_flight_max[chan] > index) index = buffer_flight_max[chan];
+    end
+    check(index > 16 || CFG.copy_lines_far <= 16, $sformatf(
+          "no part had more than 16 reads and lines at once (%0d)", index));
+    queue_latency = 6;
+    bank_latency = 6;
+    foreign_percent = 5;
+    quiet_knobs();
+    report_phase("open ports");
+
+    // Stalled copy writes fill the parts, which then drain to empty
+    clear_buffer_stats();
+    mop_ready_percent  = 100;
+    creq_ready_percent = 0;
+    for (int page = 0; page < SLOTS; page++) request(page, 1 - tier_of(page));
+    for (int wait_count = 0; wait_count < 4000; wait_count += 50) begin
+      wait_cycles(50);
+    end
+    index = 0;
+    for (int chan = 0; chan < NC; chan++) index += buffer_full_seen[chan];
+    check(index > 0, "no copy buffer part filled while its writes were stalled");
+    for (int chan = 0; chan < NC; chan++) begin
+      $display("part %0d: %0d of %0d lines held with writes stalled", chan, buffer_held_max[chan],
+               part_lines(chan));
+    end
+    creq_ready_percent = 70;
+    base = count_committed;
+    wait_idle("buffer full");
+    check_buffer_empty("buffer full");
+    check_frames("buffer full");
+    quiet_knobs();
+    report_phase("copy buffer full and empty");
 
     // Copy errors abort with tokens in flight
     read_error_permille = 20;
     write_error_permille = 20;
     held_percent = 10;
+    creq_ready_percent = 20;
     base = count_aborted;
     index = count_abort_busy;
     for (int page = 40; page < 48; page++) request(page, 1 - tier_of(page));
     wait_idle("abort");
     check(count_aborted > base, "no migration aborted under copy errors");
     check(count_abort_busy > index, "no copy error met other copies in flight");
+    check(buffer_discards > 0, "no line of an aborted slot was dropped from the copy buffer");
+    check_buffer_empty("abort");
     check_frames("abort");
     quiet_knobs();
     report_phase("abort");
