@@ -19,10 +19,29 @@ module gx_share_limiter #(
   localparam int unsigned SUM_W = ((SHARE_W > WINDOW_LOG2) ? SHARE_W : WINDOW_LOG2) + 2;
   localparam logic [SUM_W-1:0] COST = SUM_W'(1) << WINDOW_LOG2;
   localparam logic [SUM_W-1:0] LEVEL_MAX = COST - SUM_W'(1);
+  localparam int unsigned BUCKETS = 17;
+  localparam int unsigned BUCKET_LOG2 = WINDOW_LOG2 - 4;
+  localparam int unsigned BUCKET_INDEX_W = 5;
+  localparam logic [BUCKET_INDEX_W-1:0] LAST_BUCKET = BUCKET_INDEX_W'(BUCKETS - 1);
+  localparam int unsigned BUCKET_W = BUCKET_LOG2 + 1;
+  localparam int unsigned RECENT_W = WINDOW_LOG2 + 2;
+  localparam int unsigned GUARD_W = WINDOW_LOG2 + 1;
+  localparam logic [GUARD_W-1:0] GUARD_CYCLES = GUARD_W'((1 << WINDOW_LOG2) + (1 << BUCKET_LOG2));
 
   logic [WINDOW_LOG2-1:0] level;
   logic [SUM_W-1:0] filled;
   logic [SUM_W-1:0] spent;
+  logic paced_allow;
+
+  logic [SHARE_W-1:0] share_last;
+  logic share_cut;
+  logic [GUARD_W-1:0] guard;
+  logic [BUCKET_LOG2-1:0] bucket_age;
+  logic [BUCKET_INDEX_W-1:0] bucket_index;
+  logic [BUCKET_INDEX_W-1:0] bucket_next;
+  logic [BUCKETS-1:0][BUCKET_W-1:0] bucket;
+  logic [RECENT_W-1:0] recent;
+  logic recent_room;
 
   // Refill by share every cycle
   // The stored level stays below one transfer, so any window of 2^WINDOW_LOG2
@@ -31,10 +50,10 @@ module gx_share_limiter #(
   // so issue is allowed one refill early. Otherwise the cap would clip that
   // refill and the class would lose part of its share.
   assign filled = SUM_W'(level) + SUM_W'(share);
-  assign allow  = (filled + SUM_W'(share) >= COST);
+  assign paced_allow = (filled + SUM_W'(share) >= COST);
 
   // Clamp at zero, because share may be lowered while a transfer waits
-  assign spent  = !transfer ? filled : (filled >= COST) ? filled - COST : '0;
+  assign spent = !transfer ? filled : (filled >= COST) ? filled - COST : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -44,7 +63,67 @@ module gx_share_limiter #(
     end
   end
 
+  // Count recent transfers in buckets of 1/16 window
+  // Sixteen whole buckets and the one being filled cover the trailing window
+  // and up to one bucket more, so the sum never counts fewer transfers than
+  // the window holds.
+  assign bucket_next = (bucket_index == LAST_BUCKET) ? '0 : bucket_index + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bucket_age <= '0;
+      bucket_index <= '0;
+      bucket <= '0;
+    end else begin
+      bucket_age <= bucket_age + 1'b1;
+      if (transfer) begin
+        bucket[bucket_index] <= bucket[bucket_index] + 1'b1;
+      end
+      if (bucket_age == '1) begin
+        bucket_index <= bucket_next;
+        bucket[bucket_next] <= '0;
+      end
+    end
+  end
+
+  // Sum the buckets
+  always_comb begin
+    recent = '0;
+    for (int b = 0; b < BUCKETS; b++) begin
+      recent += RECENT_W'(bucket[b]);
+    end
+  end
+
+  // Hold the class after a cut until the trailing window is under the new share
+  // Without this a window that straddles a cut could hold the old share's
+  // transfers and then the new share's on top. The margin of one covers a
+  // transfer accepted in this cycle, which the buckets do not show yet.
+  assign share_cut   = share < share_last;
+  assign recent_room = SUM_W'(recent) + SUM_W'(1) < SUM_W'(share);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_last <= '0;
+      guard <= '0;
+    end else begin
+      share_last <= share;
+      if (share_cut) begin
+        guard <= GUARD_CYCLES;
+      end else if (guard != '0) begin
+        guard <= guard - 1'b1;
+      end
+    end
+  end
+
+  assign allow = paced_allow && (guard == '0 || recent_room) && !share_cut;
+
 `ifndef SYNTHESIS
+  a_bucket_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) bucket_index <= LAST_BUCKET);
+
+  a_bucket_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) transfer |-> bucket[bucket_index] != '1);
+
   a_transfer_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(transfer));
 `endif

@@ -31,6 +31,8 @@ module tb_share_limiter;
   // Per-cycle history for the window checks
   int unsigned share_at[$];
   bit transfer_at[$];
+  int unsigned issue_of[int unsigned];
+  int unsigned issue_cycle;
 
   gx_share_limiter #(
       .SHARE_W(SHARE_W),
@@ -69,8 +71,10 @@ module tb_share_limiter;
   end
 
   // Drive the issuing side between edges
-  task automatic step();
+  task automatic step(logic [SHARE_W-1:0] next_share);
     @(posedge clk);
+    #1;
+    share = next_share;
     #1;
     if (pending && transfer) begin
       pending = 1'b0;
@@ -79,11 +83,13 @@ module tb_share_limiter;
     if (pending) begin
       if (accept_in <= 1) begin
         transfer = 1'b1;
+        issue_of[share_at.size()] = issue_cycle;
       end else begin
         accept_in--;
       end
     end else if (allow && ($urandom_range(99) < want_percent)) begin
-      pending   = 1'b1;
+      pending = 1'b1;
+      issue_cycle = share_at.size();
       accept_in = $urandom_range(max_delay, 1);
     end
   endtask
@@ -95,6 +101,7 @@ module tb_share_limiter;
     int unsigned worst_excess;
     int unsigned windows;
     int unsigned low_windows;
+    int unsigned trailing_checks;
     int unsigned max_queue[$];
     bit change_at[$];
     count = 0;
@@ -102,6 +109,7 @@ module tb_share_limiter;
     worst_excess = 0;
     windows = 0;
     low_windows = 0;
+    trailing_checks = 0;
     for (int unsigned t = 0; t < share_at.size(); t++) begin
       change_at.push_back(t > 0 && share_at[t] != share_at[t-1]);
     end
@@ -127,6 +135,23 @@ module tb_share_limiter;
       check(count <= bound, $sformatf(
             "%s: %0d transfers in the window from cycle %0d, bound %0d", name, count, first, bound
             ));
+
+      // A transfer never finds more than the share it was issued and accepted under in the
+      // window that it closes, so a cut holds the class until old transfers age out
+      if (transfer_at[t]) begin
+        int unsigned limit = 0;
+        for (int unsigned c = issue_of[t]; c <= t; c++) begin
+          if (share_at[c] > limit) limit = share_at[c];
+        end
+        trailing_checks++;
+        check(count <= limit, $sformatf(
+              "%s: transfer at cycle %0d closes a window of %0d transfers, share %0d",
+              name,
+              t,
+              count,
+              limit
+              ));
+      end
       if (rate_check && changes == 0 && count + 1 < bound && bound <= WINDOW / 2) low_windows++;
     end
     check(windows > 0, $sformatf("%s: no whole window was checked", name));
@@ -136,21 +161,23 @@ module tb_share_limiter;
           "%s: %0d windows without a change held fewer than share - 1 transfers", name, low_windows
           ));
     end
-    $display("[%0d] %s: %0d windows checked, worst excess %0d", cycle, name, windows, worst_excess);
+    $display("[%0d] %s: %0d windows and %0d closing transfers checked, worst excess %0d", cycle,
+             name, windows, trailing_checks, worst_excess);
   endtask
 
   task automatic run_phase(phase_t phase);
     int unsigned from;
+    logic [SHARE_W-1:0] next_share;
     from = share_at.size();
     want_percent = phase.want_percent;
     max_delay = phase.max_delay;
-    share = SHARE_W'(phase.first_share);
+    next_share = SHARE_W'(phase.first_share);
     for (int unsigned t = 0; t < phase.cycles; t++) begin
       if (phase.toggle_period != 0 && t % phase.toggle_period == phase.toggle_period - 1) begin
-        share = (share == SHARE_W'(phase.first_share)) ? SHARE_W'(phase.second_share) :
+        next_share = (next_share == SHARE_W'(phase.first_share)) ? SHARE_W'(phase.second_share) :
             SHARE_W'(phase.first_share);
       end
-      step();
+      step(next_share);
     end
     check_windows(from, share_at.size(), phase.name, phase.rate_check);
   endtask
