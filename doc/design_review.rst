@@ -165,3 +165,34 @@ yet.
      - Every read reserves an entry in its host's read-return buffer before it
        is translated, and the tracker is freed when the data moves there.
      - ``gx_top_review_*``, ``gx_top_flush_*``
+   * - S8
+     - Copies above the default share draw trackers from the host pool. When
+       every host reserves its part of the pool with ``HOST_TRACKER_MIN``, a
+       far source at a share of 2048 needs about 61 read trackers but has only
+       the class's own, so the share alone does not set the copy rate.
+     - Medium
+     - The copy rate is stated as the smaller of the share and the copy
+       trackers a channel holds over its round trip (*Migration* in the
+       interface specification). *Open*: drawing from the pool is not built.
+     - ``copy_rate_large`` (no run with the pool reserved yet)
+   * - S9
+     - Copy buffer parts on two single-port RAMs interleaved by line number.
+       Reads return out of order, so two lines of one RAM can arrive and
+       leave in one cycle. The release point of a line was not stated, and the
+       page time ``64 * 4096 / CLASS_SHARE`` is too short above 2048.
+     - Low
+     - A line arrives in the emptier RAM and leaves from the other, so a
+       write never meets a read. A line is released when it is read into the
+       output stage, at most two lines wait for the port. The page time uses
+       ``min(CLASS_SHARE, 2048)``.
+     - ``migrate_large``, ``migrate_small`` (out-of-order reads, open ports,
+       stalled writes), ``copy_rate_large``
+   * - S11
+     - After a cut of ``CLASS_SHARE`` from 2048 to 512, the window around the
+       cut may hold the old share's transfers and then the new share's, 1,280
+       in all, above the 512 that a check of the programmed share expects.
+     - Low
+     - After a cut the class issues nothing while the trailing window holds as
+       many transfers as the new share. The limiter counts transfers in
+       buckets of 256 cycles, whose sum covers the window.
+     - ``share_limiter``

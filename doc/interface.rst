@@ -465,9 +465,16 @@ cycle (far) or 24 / R (near), which covers every ``CLASS_SHARE`` up to 2048
 of about 40. Every copy of a line is one class read on the source channel and
 one class write on the destination channel, so with enough slots busy a
 source and destination channel pair moves one page in every
-``64 * 4096 / CLASS_SHARE`` cycles (512 cycles at the default share) when no
-other class traffic uses those channels, and the pairs of the two tiers' channels
+``64 * 4096 / min(CLASS_SHARE, 2048)`` cycles (512 cycles at the default share)
+when no other class traffic uses those channels, and the pairs of the two tiers' channels
 work in parallel.
+
+Each channel has 16 class trackers reserved for copies, which cover the default
+share. Copies above it draw trackers from the shared pool of the hosts, so a
+channel whose round trip is R cycles copies at most min(s / 4096, T / R) lines
+per cycle, where s is the effective share and T the copy trackers it holds,
+the 16 reserved and those the pool can give after every host's
+``HOST_TRACKER_MIN``.
 
 A migration whose destination tier has no free frame waits for one and is not
 refused. A ``QUOTA`` command that sets a cap below the host's near occupancy is
@@ -638,7 +645,10 @@ eighth). The limiter paces issue evenly. The class issues at most one transfer
 every two cycles in each direction, so a ``CLASS_SHARE`` above 2048 acts as
 2048. When ``CLASS_SHARE`` is changed, a window that contains the change holds
 at most as many class transfers as the larger of the old and the new share
-allows.
+allows. After the share is lowered, the class issues nothing while the
+trailing 4,096 cycles hold as many transfers as the new share, so no transfer
+closes a window that holds more transfers than the share in force when it was
+issued and accepted.
 
 Guaranteed rate
    Every point where hosts are arbitrated (the arbiter of each remap bank and

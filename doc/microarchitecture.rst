@@ -174,8 +174,10 @@ translation stage in one cycle is visible to the next operation.
    every earlier request of the owner to P.
 4. Copy. At the head of its sub-queue the token becomes a migration-class read
    of S, issued once no earlier write of the owner to L is outstanding. The
-   data goes to the copy buffer and then as a migration-class write to D. Its
-   write response makes L COPIED.
+   data goes to the part of the copy buffer of S's channel, whose line the
+   slot reserved before the token, and then as a migration-class write to D.
+   Its write response makes L COPIED. The lines of one slot can be read and
+   written in any order.
 5. Host writes to P while the slot is active go to S only for a NOT_COPIED
    line, as two held halves (S and D) for a COPYING line, and as two mirrored
    halves for a COPIED line. Reads go to S. A held half at its sub-queue head
@@ -188,6 +190,8 @@ translation stage in one cycle is visible to the next operation.
    dropped, held destination halves are dropped (also when their line is
    already copied) and held source halves released. A token that reaches the
    translation stage after the abort is dropped there and returns its credit.
+   Lines of the slot still in the copy buffer are dropped there, and its
+   unused reservations are given back one per cycle.
    Once every token of the slot has left its sub-queue and every issued copy
    access has completed, the abort operation clears the migrating bit, and D
    enters the deferred-free queue. Writes to copied lines between the copy
@@ -407,12 +411,55 @@ with a held write go first.
 Copy buffer
 -----------
 
-The copy buffer is split per source channel. Each part takes one line in and
-gives one line out in every cycle, on two single-port macros interleaved by
-line number, and holds 64 lines for a far channel and 24 for a near channel.
-A copy read is issued only with a line of its channel's part reserved. The
-class keeps a reserved set of trackers for copies that covers the default
-share, and copies above it draw trackers from the shared pool like a host.
+The copy buffer is split per source channel. Each part holds 64 lines for a
+far channel and 24 for a near channel (``copy_lines_far`` and
+``copy_lines_near`` of the configuration), on two single-port RAMs of half
+that depth. Each part takes one line in and gives one line out in every cycle.
+
+A slot reserves a line of its source channel's part before it sends a token,
+so the copy reads in flight on a channel never exceed the lines of its part. A
+slot holds at most two unused reservations, and each part grants one per
+cycle, round robin over the slots. A line is released when it is read out of
+its RAM into the output stage, or when its read returns an error or is
+dropped, or when an aborted slot gives back an unused reservation.
+
+The two RAMs are not interleaved by the line number of the page, because read
+data returns out of order and two lines of one RAM could then arrive and leave
+in the same cycle. Instead each RAM is a ring with its own pointers and fill
+count, and placement follows the arrival:
+
+.. list-table:: Copy buffer RAM choice
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - RAM used
+   * - A line arrives
+     - It is written to the RAM with fewer lines (the first on a tie).
+   * - A line leaves in the same cycle
+     - It is read from the other RAM, which then holds at least as many lines.
+   * - A line leaves and none arrives
+     - It is read from the RAM with more lines.
+
+Because a line arrives only with a reservation, the emptier RAM always has
+room, and because the fuller RAM holds a line whenever the part does, a read
+never waits for a write. A line of an aborted slot is dropped at the head of
+its ring without a RAM read.
+
+Read data is valid only in the cycle after the read. The output stage
+therefore presents the RAM data in that cycle and copies it into a hold
+register when the destination port does not take it. A RAM is read only when
+the output stage will be empty in the next cycle, so at most two lines (one
+from the RAM, one held) wait for the port, and a line leaves every cycle while
+the port takes one every cycle. Each destination channel takes copy writes
+from the parts round robin, and a part keeps its port until the write is
+taken.
+
+The class keeps 16 trackers per channel for copies, for reads and writes
+together. They cover the default share at the far round trip. Copies above
+them are meant to draw trackers from the shared pool like a host, but this is
+not built yet (see ``doc/known_issues.rst``), so the copy rate above the
+default share is bounded by those 16 trackers.
 
 RAMs
 ----

@@ -419,6 +419,26 @@ Design review findings
      - ``review``, ``flush``
      - A host returning 2% of its credits while epochs must advance and another
        host's pin completes
+   * - S8, S9
+     - ``copy_rate_large``
+     - 48 pins from one far channel to near, 16 commands in flight, at shares
+       512 and 2048; the cycles per page after the first 16 pages must lie
+       within 10% of ``64 * 4096 / min(CLASS_SHARE, 2048)`` and never below it
+   * - S9
+     - ``migrate_large``, ``migrate_small``
+     - The bench follows the lines each copy buffer part holds from the read
+       results, copy writes and drops. Every slot copies with open ports (a
+       part must take a line in and give one out for 16 cycles in a row, and a
+       part must have more than 16 reads and lines at once), then with copy
+       writes stalled (a part must fill, then drain to empty), and aborts with
+       lines in the buffer (a line must be dropped)
+   * - S11
+     - ``share_limiter``
+     - Constant shares, cuts, raises and shares toggled every 3 to 700 cycles,
+       with acceptance delayed up to 8 cycles; every 4,096-cycle window must
+       hold at most its share, or the largest share in force when it holds a
+       change, and no transfer may close a window with more transfers than the
+       share in force from its issue to its acceptance
 
 Performance tests
 ~~~~~~~~~~~~~~~~~
