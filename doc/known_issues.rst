@@ -11,6 +11,15 @@ data corruption or hang.
    * - Item
      - Kind
      - Reason
+   * - Copy rate above the default share
+     - Feature not built, failing test
+     - Copies do not yet draw trackers from the shared pool, so each channel
+       keeps at most its 16 copy trackers busy, for reads and writes together.
+       ``copy_rate_large`` moves pages from one far channel to near with 16
+       commands in flight and measures 514.6 cycles per page at the
+       default share (512 allowed) and 503.7 at 2048 (128 allowed).
+       The copy buffer parts hold 64 and 24 lines and are not the limit. The
+       test stays in ``dv/tests.list`` marked as a known issue.
    * - Victim latency under an aggressor
      - Missed target, failing test
      - ``gx_top_isolation_large`` measures each victim's mean read latency 21
