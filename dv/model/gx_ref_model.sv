@@ -19,6 +19,11 @@ package gx_ref_pkg;
   localparam int unsigned HIST_MAX = (1 << GX_HIST_W) - 1;
   localparam int unsigned HOT_CANDIDATES = 64;
 
+  // Class share limiter
+  localparam int unsigned CLASS_WINDOW = 4096;
+  localparam int unsigned CLASS_SHARE_RESET = 512;
+  localparam int unsigned CLASS_SHARE_MAX = 2048;
+
   // Memory location of one line
   typedef struct {
     int unsigned channel;
@@ -831,6 +836,39 @@ package gx_ref_pkg;
       return 1'b0;
     endfunction
 
+
+    // Class share in effect, as the CLASS_SHARE writes and resets set it
+    longint unsigned share_cycle[$];
+    int unsigned share_value[$];
+
+    function void on_class_share(longint unsigned cycle, int unsigned value);
+      share_cycle.push_back(cycle);
+      share_value.push_back(value);
+    endfunction
+
+    function void on_share_reset(longint unsigned cycle);
+      share_cycle.delete();
+      share_value.delete();
+      on_class_share(cycle, CLASS_SHARE_RESET);
+    endfunction
+
+    // Most class transfers of one direction that the window of WINDOW edges ending at edge
+    // last may hold. A window that contains a change is bounded by the larger share.
+    function int unsigned class_window_limit(longint unsigned last);
+      longint unsigned first = (last >= CLASS_WINDOW - 1) ? last - (CLASS_WINDOW - 1) : 0;
+      int unsigned limit = CLASS_SHARE_RESET;
+
+      // Drop changes that a later change made old before this window began
+      while (share_cycle.size() > 1 && share_cycle[1] < first) begin
+        void'(share_cycle.pop_front());
+        void'(share_value.pop_front());
+      end
+      if (share_cycle.size() > 0) limit = 0;
+      foreach (share_cycle[index]) begin
+        if (share_cycle[index] <= last && share_value[index] > limit) limit = share_value[index];
+      end
+      return (limit > CLASS_SHARE_MAX) ? CLASS_SHARE_MAX : limit;
+    endfunction
   endclass
 
 endpackage

@@ -266,6 +266,39 @@ package gx_tb_env_pkg;
       return setup.host_pool_base[host] + page;
     endfunction
 
+    // Host that owns the page of a host access seen at a channel, or -1 for another region
+    int owner_cache[longint unsigned];
+
+    function int host_of_access(int unsigned channel, caddr_t caddr);
+      longint unsigned key = (longint'(channel) << 40) | longint'(caddr >> GX_LINE_W);
+      longint unsigned slot = longint'(caddr >> GX_LINE_W);
+      bit near = channel < TB_NEAR_CHANS;
+      longint unsigned base = near ? setup.near_base : setup.far_base;
+      longint unsigned count = near ? TB_NEAR_CHANS : TB_FAR_CHANS;
+      longint unsigned frame;
+      longint page = -1;
+      int owner = -1;
+      if (owner_cache.exists(key)) return owner_cache[key];
+      if (slot >= base) begin
+        frame = (slot - base) * count + (near ? channel : channel - TB_NEAR_CHANS);
+        foreach (model.place[moved]) begin
+          if (model.place[moved].tier == (near ? GX_TIER_NEAR : GX_TIER_FAR) &&
+              model.place[moved].frame == frame) begin
+            page = longint'(moved);
+          end
+        end
+        if (page < 0 && !near && !model.place.exists(frame)) page = longint'(frame);
+      end
+      for (int host = 0; host < int'(TB_HOSTS) && page >= 0; host++) begin
+        if (page >= longint'(setup.host_pool_base[host]) &&
+            page < longint'(setup.host_pool_base[host] + setup.host_pool_pages[host])) begin
+          owner = host;
+        end
+      end
+      owner_cache[key] = owner;
+      return owner;
+    endfunction
+
     // Write every line of a page, so that its content is found in one frame only
     task write_page(int unsigned host, longint unsigned page);
       for (int unsigned line = 0; line < GX_LINES_PER_PAGE; line++) begin
@@ -336,6 +369,7 @@ package gx_tb_env_pkg;
         end
       end
       model.move_page(pool_page(host, page), tier, longint'(frame));
+      owner_cache.delete();
       note($sformatf(
            "host %0d page %0d is on %s frame %0d",
            host,

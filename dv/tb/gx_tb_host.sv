@@ -32,6 +32,18 @@ module gx_tb_host
   bit flushing;
   bit flush_seen_done;
 
+  // Registered request of the agent, and the request that answers a response in its own cycle
+  logic agent_valid;
+  gx_host_req_t agent_req;
+  logic reuse_ready;
+  gx_host_req_t reuse_req;
+  logic reuse_fire;
+
+  assign reuse_fire = reuse_ready && !agent_valid && rsp_valid === 1'b1 &&
+      rsp.tag == reuse_req.tag;
+  assign req_valid = agent_valid | reuse_fire;
+  assign req = reuse_fire ? reuse_req : agent_req;
+
   initial begin
     ctl = new(HOST);
     host_ctl[HOST] = ctl;
@@ -145,8 +157,10 @@ module gx_tb_host
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       if (ctl != null) ctl.clear_state();
-      req_valid <= (ctl != null) && ctl.reset_probe;
-      req <= (ctl != null && ctl.reset_probe) ? ctl.probe : '0;
+      agent_valid <= (ctl != null) && ctl.reset_probe;
+      agent_req <= (ctl != null && ctl.reset_probe) ? ctl.probe : '0;
+      reuse_ready <= 1'b0;
+      reuse_req <= '0;
       rsp_credit <= 1'b0;
       flush_req <= 1'b0;
       cycles_out_of_reset = 0;
@@ -158,7 +172,9 @@ module gx_tb_host
       release_cycles = 0;
     end else begin
       bit send;
+      bit fired;
       gx_host_req_t request;
+      fired = reuse_fire;
       now++;
       cycles_out_of_reset++;
       release_cycles++;
@@ -214,6 +230,19 @@ module gx_tb_host
       end
       if (rsp_credit && !flushing) ctl.rsp_credits_held++;
 
+      // The reused tag went out with its own response, after which the tag is free
+      if (fired) begin
+        ctl.credits--;
+        ctl.tag_busy[reuse_req.tag] = 1'b1;
+        ctl.outstanding++;
+        ctl.sent++;
+        ctl.reused++;
+        ctl.reuse_armed = 1'b0;
+        note($sformatf("host %0d: tag %0d reused in the cycle of its response", HOST,
+                       reuse_req.tag));
+        model.on_request(HOST, reuse_req, now);
+      end
+
       // Flush level, with the model told once the block has seen it
       if (ctl.flush && !flushing) begin
         flushing = 1'b1;
@@ -260,10 +289,14 @@ module gx_tb_host
       if (ctl.credits == 0 && ctl.items.size() > 0) cover_hit("host.out_of_credits");
       if (ctl.rsp_credits_held == 0 && ctl.outstanding > 0) cover_hit("host.no_response_credit");
 
-      // Present at most one request
-      try_send(send, request);
-      req_valid <= send;
-      req <= request;
+      // Present at most one request, and none while a reuse waits for its response
+      send = 1'b0;
+      request = '0;
+      if (!ctl.reuse_armed) try_send(send, request);
+      agent_valid <= send;
+      agent_req <= request;
+      reuse_ready <= ctl.reuse_armed && ctl.credits > 0 && !flushing;
+      reuse_req <= ctl.reuse_request;
     end
   end
 

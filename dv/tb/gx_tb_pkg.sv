@@ -191,6 +191,11 @@ package gx_tb_pkg;
     bit reset_probe;
     gx_host_req_t probe;
 
+    // Request sent in the cycle of the response of its tag, which that response frees
+    bit reuse_armed;
+    gx_host_req_t reuse_request;
+    longint unsigned reused;
+
     // State, read by tests
     int unsigned credits;
     int unsigned rsp_credits_held;
@@ -218,6 +223,8 @@ package gx_tb_pkg;
       flush = 1'b0;
       reset_probe = 1'b0;
       probe = '0;
+      reuse_armed = 1'b0;
+      reuse_request = '0;
       keep_responses = 1'b0;
       clear_state();
     endfunction
@@ -228,6 +235,12 @@ package gx_tb_pkg;
       outstanding = 0;
       first_credit_cycle = 0;
       for (int tag = 0; tag < GX_TAGS; tag++) tag_busy[tag] = 1'b0;
+    endfunction
+
+    // Send this request in the cycle in which the block answers its tag
+    function void reuse_on_response(gx_host_req_t request);
+      reuse_request = request;
+      reuse_armed = 1'b1;
     endfunction
 
     function void read(hline_t line_addr);

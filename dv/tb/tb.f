@@ -8,5 +8,6 @@ dv/tb/gx_tb_axi_mem.sv
 dv/tb/gx_tb_host.sv
 dv/tb/gx_tb_apb.sv
 dv/tb/gx_tb_monitor.sv
+dv/tb/gx_tb_class_check.sv
 dv/tb/tb.sv
 -f dv/tests/tests.f

@@ -218,6 +218,22 @@ module tb;
       .axi_rsp(axi_rsp)
   );
 
+  gx_tb_class_check #(
+      .CHANNELS(CHANNELS)
+  ) u_class_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .axi_req(axi_req),
+      .axi_rsp(axi_rsp),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pready(pready)
+  );
+
   // Test program
   gx_tests u_tests ();
 
@@ -282,6 +298,7 @@ module tb;
     void'(expect_true(
         outstanding == 0, $sformatf("%0d requests without a response at the end", outstanding)
     ));
+    u_class_check.report();
     note($sformatf(
          "model: %0d requests, %0d responses, %0d data checks",
          model.requests,
