@@ -21,6 +21,10 @@ module gx_tests;
   gx_test_zipf u_zipf ();
   gx_test_isolation u_isolation ();
   gx_test_throughput u_throughput ();
+  gx_test_tags u_tags ();
+  gx_test_weights u_weights ();
+  gx_test_alone_then_all u_alone_then_all ();
+  gx_test_table_backlog u_table_backlog ();
 
   initial begin
     string name;
@@ -45,6 +49,10 @@ module gx_tests;
       "zipf": u_zipf.run();
       "isolation": u_isolation.run();
       "throughput": u_throughput.run();
+      "tags": u_tags.run();
+      "weights": u_weights.run();
+      "alone_then_all": u_alone_then_all.run();
+      "table_backlog": u_table_backlog.run();
       default: begin
         fail($sformatf("no test named '%s'", name));
         tb.finish_test();

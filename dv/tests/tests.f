@@ -16,4 +16,8 @@ dv/tests/gx_test_tiering.sv
 dv/tests/gx_test_zipf.sv
 dv/tests/gx_test_isolation.sv
 dv/tests/gx_test_throughput.sv
+dv/tests/gx_test_tags.sv
+dv/tests/gx_test_weights.sv
+dv/tests/gx_test_alone_then_all.sv
+dv/tests/gx_test_table_backlog.sv
 dv/tests/gx_tests.sv
