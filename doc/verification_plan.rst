@@ -48,6 +48,8 @@ Testbench
      - Hit-path and response-path latency monitors
    * - ``dv/tb/gx_tb_pkg.sv``
      - Controls of the agents and memories, and the usual configuration
+   * - ``dv/tb/gx_tb_class_check.sv``
+     - Class share checker
    * - ``dv/tb/gx_check_pkg.sv``
      - Check counters, cover points and the closing summary
    * - ``dv/tb/gx_tb_loopback.sv``
@@ -147,6 +149,13 @@ each host, and moves them to the finished epoch when the test sees ``EPOCH``
 advance. From the finished histogram and the headroom it gives the value that
 ``HOST_THRESHOLD`` must read.
 
+The model keeps the history of ``CLASS_SHARE`` as the APB writes and resets
+set it, and gives the most class transfers that a window of 4,096 cycles may
+hold: the largest share in effect at any cycle of the window, at most 2048.
+The class share checker follows the APB writes, counts the class AR and AW
+handshakes of each channel over the last 4,096 cycles, and compares them
+with that limit at every handshake.
+
 While the policy engine runs, the tests read ``HOST_NEAR_OCCUPANCY`` of every
 host every few hundred cycles (once an epoch in ``zipf``) and hand it to the
 model. A host may be over its
@@ -189,6 +198,11 @@ expects it to swap.
    * - At most 12 cycles from host request to AR or AW on a remap-cache hit,
        at most 4 from R beat to host response
      - Latency monitors, armed by ``gx_test_latency``
+   * - Class transfers (IDs 224 to 255) of one channel and direction in any
+       4,096 cycles at most ``CLASS_SHARE`` (2048 above that), and a window
+       that contains a change of the share at most the larger share
+     - Class share checker, in every top-level test on the block, with the
+       share history kept by the reference model
    * - No response at all for 50,000 cycles with requests outstanding, or a
        run over 2,000,000 cycles
      - Watchdogs in ``tb``
@@ -300,6 +314,34 @@ from the test name. Random stimulus comes from ``$urandom`` of that seed.
    * - ``throughput``
      - Large build only. Sustained translation rate on remap-cache hits, as
        described in `Performance tests`_
+   * - ``weights``
+     - Every host backlogged with weights 1, 1, 2, 2, 4, 4, 8, 8 (1 and 3 on
+       the small build), reading and writing pages on every channel, and each
+       host's share of the host grants of every channel and direction, as
+       described in `Arbitration tests`_
+   * - ``alone_then_all``
+     - One host alone at full rate, then every host backlogged on one far
+       channel, and the longest gap between grants of each host against the
+       bound T(h) of *Channel sharing*, as described in `Arbitration tests`_
+   * - ``table_backlog``
+     - A victim's misses while an aggressor's table reads fill the class, each
+       answered within a bound derived from *Channel sharing*, as described in
+       `Arbitration tests`_
+   * - ``share_change``
+     - ``CLASS_SHARE`` lowered from 2048 to 128 once 64 lines are copied,
+       and raised to 1024 6,000 cycles later, with eight pins on both far
+       channels and traffic from every host on the migrating pages. The class
+       share checker applies the rule for windows that contain a change, and
+       copies must run at each share.
+   * - ``slots16``
+     - All 16 migration slots busy at once under traffic from every host, one
+       aborted by a copy error, then the copy rate at shares 512 and 2048, as
+       described in `Migration tests`_
+   * - ``tags``
+     - Requests that reuse a tag in the cycle of its response, reads and
+       writes, to the same line and to another, a busy-tag drop, and a host
+       with all 256 tags outstanding, once behind slow memory and once with
+       its response credits withheld
 
 Requirement corner cases
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -487,6 +529,75 @@ the test requires at least 3.92, which allows a bank queue to run empty in 2% of
 the cycles. It also requires that no class transfer appears in the window,
 which shows that every request hit.
 
+Arbitration tests
+~~~~~~~~~~~~~~~~~
+
+The three tests count AR and AW handshakes of host IDs (below 224) and find
+the host of each from its address, since every page of the test has a known
+frame.
+
+``weights`` gives every host four far pages on each far channel, spread over
+four table lines, and pins pages until it holds two on each near channel. Each
+host then streams over its pages of all channels in turn, reading even lines
+and writing odd ones, so that two writes to one line are a whole region apart
+and no head waits on a hazard. The memory models accept AR, AW and W in a
+random 39% of cycles (28% on the small build), which makes the channels, and
+not the banks or the host ports, the narrow point, while the heaviest host
+needs about 0.85 requests per cycle. After 5,000 cycles of warm-up, the test
+counts 60,000 cycles. Each host's share of the host grants of every channel
+and direction must be within 5% of its weight over the sum of the weights. A
+weighted round robin gives each backlogged host exactly its weight in every
+round, so a window can be off only by a partial round and the rate counter's
+burst at each end, at most 8 + 16 + 1 grants, which is 3% of the 800 or so
+grants of a weight-1 host.
+
+``alone_then_all`` sets every weight to 1 and shortens the far round trip to
+40 cycles, so that the 224 host trackers of a far channel cover two transfers
+per cycle. Each host streams over eight pages of one far channel, spread over
+four table lines. One host runs alone for 15,000 cycles, which leaves its rate
+counter at its floor, and then every host runs for 15,000 cycles. The longest
+gap between two grants of a host in each direction, counted from its last grant
+before the change for the host that ran alone, must be at most T(h) with
+``CLASS_SHARE`` 512 and ``RATE_BURST`` 16 (165 cycles on the large build, 42 on
+the small one). The test runs once on each far channel, with host 0 and then
+the last host alone.
+
+``table_backlog`` gives the last host the sweep extent of twice the remap cache
+in table lines, with an MSHR quota of 4, and has it read one line of every
+table line in turn at full rate, so that every read misses. With the class
+share at 512, 48 reads and writes of host 0, 200 cycles apart, each miss on a
+table line of its own, and the test sees the victim's table read at the near
+channel. The victim's table queue is within its rate, so its table read waits
+at most for the class transfer in flight and one turn of each other host, each
+one class slot of ``ceil(4096 / CLASS_SHARE)`` cycles. To that come two passes
+of the bank at the idle hit path of 12 cycles plus one turn of the other
+hosts, a near round trip (46 cycles with jitter), a turn of the other hosts at
+the far channel, a far round trip (126 cycles) and the response path of 4
+cycles. That is 294 cycles on the large build and 228 on the small one. The
+aggressor's table reads must reach 90% of the share on each near channel.
+
+Migration tests
+~~~~~~~~~~~~~~~
+
+A command keeps its room in the completion queue from when it is taken until
+it completes, so at most eight pins run at once. ``slots16`` therefore fills
+the other eight slots with promotions. Host 0 has a cap and a budget of 8, and
+with ``SAMPLE_LOG2`` 0 and ``POLICY_CTRL.PROMOTE`` set, after an epoch
+advance, it reads and writes eight far pages once each. Eight pins of pages of
+the other hosts follow. Reads of line 63 of all 16 pages are delayed by 6,000
+cycles in memory, which holds each page in its slot and leaves the copy buffer
+free for the other lines, and that line of one pinned page answers with
+``SLVERR``. The cover point ``migration.all_slots_busy`` is hit when 16
+distinct pages have a class read of their far frame outstanding at once. The
+pin with the error must complete ``FAILED`` with a ``COPY`` fault, and the
+others ``DONE``.
+
+The test then pins 24 pages of the last host at share 512 and 24 at share
+2048, with eight commands kept in flight, and counts the copy reads of their
+far frames on each far channel. From the first to the last of them, each far
+channel must move a page in at most ``64 * 4096 / CLASS_SHARE`` cycles plus
+10% for the start and end (563 and 141 cycles).
+
 Cover points
 ------------
 
@@ -555,6 +666,8 @@ summary line.
      - Design review findings 1 and 2
    * - ``tracker.histogram_exact``
      - Histograms of two epochs matched the model bin by bin
+   * - ``migration.all_slots_busy``
+     - 16 distinct pages with copy reads outstanding at once
    * - ``policy.promotion``, ``policy.swap``
      - Every hot page of a host with room promoted, and a hot page swapped in
        at the cap

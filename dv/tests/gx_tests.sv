@@ -25,6 +25,8 @@ module gx_tests;
   gx_test_weights u_weights ();
   gx_test_alone_then_all u_alone_then_all ();
   gx_test_table_backlog u_table_backlog ();
+  gx_test_slots16 u_slots16 ();
+  gx_test_share_change u_share_change ();
 
   initial begin
     string name;
@@ -53,6 +55,8 @@ module gx_tests;
       "weights": u_weights.run();
       "alone_then_all": u_alone_then_all.run();
       "table_backlog": u_table_backlog.run();
+      "slots16": u_slots16.run();
+      "share_change": u_share_change.run();
       default: begin
         fail($sformatf("no test named '%s'", name));
         tb.finish_test();

@@ -20,4 +20,6 @@ dv/tests/gx_test_tags.sv
 dv/tests/gx_test_weights.sv
 dv/tests/gx_test_alone_then_all.sv
 dv/tests/gx_test_table_backlog.sv
+dv/tests/gx_test_slots16.sv
+dv/tests/gx_test_share_change.sv
 dv/tests/gx_tests.sv
