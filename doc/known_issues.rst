@@ -141,3 +141,56 @@ data corruption or hang.
        reserves write-back buffer room for every fill in the pipeline, but no
        directed test replays the model's counterexample traces, and no check
        shows that the unit tests reach those cases.
+   * - Host weights at the channels
+     - Failing test
+     - ``gx_top_weights_large`` gives the hosts weights 1, 1, 2, 2, 4, 4, 8
+       and 8, keeps every host port busy and counts 60,000 cycles. Every host
+       gets 11.9 to 12.7% of the host grants of every channel and direction,
+       against weight shares of 3.3 to 26.7%, with a tolerance of 5% of the
+       share. Each host sends 0.30 to 0.32 requests per cycle, and the
+       channels accept 0.32 AR per cycle where the memory offers 0.39, so the
+       hosts are held at equal rates ahead of the channel arbiters. On the
+       small build, with weights 1 and 3, each host gets 49.9 to 50.1% against
+       25 and 75%. ``gx_top_weights_large`` and ``gx_top_weights_small`` stay
+       in ``dv/tests.list`` marked as known issues.
+   * - Grant gap after a host ran alone
+     - Failing test
+     - ``gx_top_alone_then_all_large`` runs host 0 alone on far channel 0 for
+       15,000 cycles and then all eight hosts. Host 4 waits 208 cycles between
+       two AR grants and between two AW grants about 800 cycles after the
+       change, against T(h) of 165 cycles (weights 1, share 512,
+       ``RATE_BURST`` 16). Every other gap on both far channels is at most 152
+       cycles. The channel carries 0.5 AR and 0.5 AW per cycle in that phase,
+       so hosts also wait ahead of the channel arbiter. The test stays in
+       ``dv/tests.list`` marked as a known issue.
+   * - 256 tags outstanding
+     - Failing test
+     - *Host ports* lets a host have all 256 tags outstanding, but the block
+       stops returning request credits at 188 outstanding requests when
+       memory holds every read for 3,000 cycles, and at 189 when the host
+       withholds its response credits, on both builds. Requests that reuse a
+       tag in the cycle of its response are accepted. ``gx_top_tags_large`` and
+       ``gx_top_tags_small`` stay in ``dv/tests.list`` marked as known issues,
+       and the cover point ``host.all_tags_outstanding`` is still not hit.
+   * - Copy rate against the class share
+     - Missed target, failing test
+     - *Migration* lets each source and destination channel pair move a page
+       every ``64 * 4096 / CLASS_SHARE`` cycles. ``gx_top_slots16_large`` pins
+       24 pages with eight commands in flight, the most the completion queue
+       allows, and counts the copy reads on each far channel. At share 512 a
+       far channel moves a page every 564 and 568 cycles against 512 (the test
+       allows 563), and at share 2048 every 546 and 547 cycles against 128, so
+       the rate does not follow the share. Sixteen migrations at once, one of
+       them aborted by a copy error, work. The test stays in
+       ``dv/tests.list`` marked as a known issue.
+   * - Victim miss behind an aggressor's table reads
+     - Failing test
+     - ``gx_top_table_backlog_small`` has host 1 miss on every read, so that
+       its table reads fill the class at share 512, and measures 48 misses of
+       host 0. They take 258 to 280 cycles against the bound of 228 that the
+       test derives from *Channel sharing* (its table read behind at most the
+       class transfer in flight and one turn of the other host). That is about
+       eight class slots of waiting where the bound allows three. On the large
+       build, whose bound of 294 cycles allows a turn of each of seven other
+       hosts, the longest of 48 misses takes 217 cycles and the test passes.
+       The small test stays in ``dv/tests.list`` marked as a known issue.
