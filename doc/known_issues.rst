@@ -180,9 +180,15 @@ data corruption or hang.
        allows, and counts the copy reads on each far channel. At share 512 a
        far channel moves a page every 564 and 568 cycles against 512 (the test
        allows 563), and at share 2048 every 546 and 547 cycles against 128, so
-       the rate does not follow the share. Sixteen migrations at once, one of
-       them aborted by a copy error, work. The test stays in
-       ``dv/tests.list`` marked as a known issue.
+       the rate does not follow the share. On the small build, with one far
+       channel, a page takes 1,104 cycles at share 512 and 1,102 at 2048.
+       Sixteen migrations at once, one of them aborted by a copy error, work on
+       the large build. On the small build, where all 16 pages lie on the one
+       far channel, at most 8 pages have copy reads outstanding at once: the
+       eight pins copy only after the eight promotions, whose line 63 is held
+       6,000 cycles, have finished, so ``migration.all_slots_busy`` is not hit
+       there. ``gx_top_slots16_large`` and ``gx_top_slots16_small`` stay in
+       ``dv/tests.list`` marked as known issues.
    * - Victim miss behind an aggressor's table reads
      - Failing test
      - ``gx_top_table_backlog_small`` has host 1 miss on every read, so that

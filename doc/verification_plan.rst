@@ -720,6 +720,39 @@ self-tests also pass on Verilator, on both builds.
      - not run
      - 72.1% of reads served from near after eight epochs at the reduced
        size, target 85%
+   * - ``share_change``
+     - pass
+     - pass
+     - At share 128 each far channel carried 187 and 188 copy reads in 6,003
+       cycles, which the share allows
+   * - ``tags``
+     - fail
+     - fail
+     - 16 tags reused in the cycle of their response, all accepted. At most
+       188 requests outstanding behind slow memory and 189 with response
+       credits withheld, against 256
+   * - ``weights``
+     - fail
+     - fail
+     - Every host gets an equal share of the grants whatever its weight
+       (11.9 to 12.7% on the large build, 50% on the small one)
+   * - ``alone_then_all``
+     - fail
+     - pass
+     - Longest gap 208 cycles against T(h) of 165 on the large build, 30
+       against 42 on the small one
+   * - ``table_backlog``
+     - pass
+     - fail
+     - Longest victim miss 217 cycles against 294 on the large build, 258 to
+       280 against 228 on the small one
+   * - ``slots16``
+     - fail
+     - fail
+     - 16 pages copying at once on the large build, 8 on the small one. A
+       page every 546 to 568 cycles on each far channel at both shares on
+       the large build, against 512 and 128, and every 1,104 cycles on the
+       small one
 
 The Zipf target was also measured at full size for one host
 (``+zipf_full +zipf_hosts=1``: 65,536 pages, a cap of 32,768, epochs of 2^18

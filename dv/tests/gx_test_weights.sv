@@ -30,7 +30,10 @@ module gx_test_weights;
   localparam longint unsigned FIRST_PIN_PAGE = 32;
   localparam int unsigned MAX_PINS = 8;
 
-  // Window and the tolerance on each host's share, relative to its weight share
+  // Window and the tolerance on each host's share, relative to its weight share. Over a window
+  // the weighted round robin can be off only by a partial round and the rate counter's burst
+  // at each end, at most 8 + 16 + 1 grants, which is 3% of the 800 or so grants of a weight-1
+  // host on the large build.
   localparam int unsigned WARMUP = 5_000;
   localparam int unsigned WINDOW = 60_000;
   localparam real TOLERANCE = 0.05;
