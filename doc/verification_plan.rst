@@ -754,6 +754,11 @@ self-tests also pass on Verilator, on both builds.
        the large build, against 512 and 128, and every 1,104 cycles on the
        small one
 
+Since the class share checker and the tag reuse of the host agent were added,
+``regs``, ``main``, ``random``, ``errors`` and ``corners`` on the large build,
+``main`` on the small build and the loopback self-test on the large build have
+been run again, and pass. The other tests have not been run with them.
+
 The Zipf target was also measured at full size for one host
 (``+zipf_full +zipf_hosts=1``: 65,536 pages, a cap of 32,768, epochs of 2^18
 cycles). After eight epochs it held 7,144 near pages and served 73.4% of its
