@@ -21,6 +21,12 @@ module gx_tests;
   gx_test_zipf u_zipf ();
   gx_test_isolation u_isolation ();
   gx_test_throughput u_throughput ();
+  gx_test_tags u_tags ();
+  gx_test_weights u_weights ();
+  gx_test_alone_then_all u_alone_then_all ();
+  gx_test_table_backlog u_table_backlog ();
+  gx_test_slots16 u_slots16 ();
+  gx_test_share_change u_share_change ();
 
   initial begin
     string name;
@@ -45,6 +51,12 @@ module gx_tests;
       "zipf": u_zipf.run();
       "isolation": u_isolation.run();
       "throughput": u_throughput.run();
+      "tags": u_tags.run();
+      "weights": u_weights.run();
+      "alone_then_all": u_alone_then_all.run();
+      "table_backlog": u_table_backlog.run();
+      "slots16": u_slots16.run();
+      "share_change": u_share_change.run();
       default: begin
         fail($sformatf("no test named '%s'", name));
         tb.finish_test();
