@@ -34,9 +34,10 @@ module gx_test_alone_then_all;
   localparam int unsigned ALL = 15_000;
   localparam int unsigned FEED_DEPTH = 32;
 
-  // The far round trip is shortened to the near one, so that 224 host trackers cover two
-  // transfers per cycle and no host waits for a tracker
-  localparam int unsigned SHORT_LATENCY = 40;
+  // The far round trip is cut to 8 cycles, so that 224 host trackers cover two transfers per
+  // cycle and a host's requests in flight past the channel leave room for a queue at it
+  localparam int unsigned SHORT_LATENCY = 8;
+  localparam real BUSY_MIN = 0.95;
 
   setup_t setup;
   int unsigned channel;
@@ -50,10 +51,18 @@ module gx_test_alone_then_all;
   longint unsigned worst_end[HOSTS][2];
   longint unsigned grant_count[HOSTS][2];
   longint unsigned stream_next[HOSTS];
+  longint unsigned valid_cycles[2];
+  longint unsigned both_cycles;
 
   always @(posedge tb.clk) begin
     now++;
     if (tb.rst_n === 1'b1) begin
+      if (measuring && tb.axi_req[channel].ar_valid === 1'b1) valid_cycles[0]++;
+      if (measuring && tb.axi_req[channel].aw_valid === 1'b1) valid_cycles[1]++;
+      if (measuring && tb.axi_req[channel].ar_valid === 1'b1 &&
+          tb.axi_req[channel].aw_valid === 1'b1) begin
+        both_cycles++;
+      end
       if (tb.axi_req[channel].ar_valid === 1'b1 && tb.axi_rsp[channel].ar_ready === 1'b1 &&
           tb.axi_req[channel].ar.id < CLASS_ID_FIRST) begin
         grant(0, tb.axi_req[channel].ar.addr);
@@ -115,6 +124,8 @@ module gx_test_alone_then_all;
     channel = channel_index;
     alone_host = alone_index;
     note($sformatf("channel %0d: host %0d alone for %0d cycles", channel, alone_host, ALONE));
+    for (int direction = 0; direction < 2; direction++) valid_cycles[direction] = 0;
+    both_cycles = 0;
     for (int host = 0; host < HOSTS; host++) begin
       for (int direction = 0; direction < 2; direction++) begin
         granted[host][direction] = 1'b0;
@@ -148,6 +159,18 @@ module gx_test_alone_then_all;
       host_ctl[host].items.delete();
     end
     env.wait_idle(100_000, "backlog");
+
+    // Check that every host waited at the channel, as the bound assumes
+    note($sformatf("channel %0d: AR and AW valid together in %0d of %0d cycles", channel,
+                   both_cycles, ALL));
+    for (int direction = 0; direction < 2; direction++) begin
+      real busy = real'(valid_cycles[direction]) / real'(ALL);
+      note($sformatf("channel %0d %s valid in %.1f%% of cycles with every host backlogged",
+                     channel, direction == 0 ? "AR" : "AW", 100.0 * busy));
+      void'(expect_true(busy >= BUSY_MIN, $sformatf(
+                        "channel %0d %s valid in only %.1f%% of cycles, so hosts waited ahead of it",
+                        channel, direction == 0 ? "AR" : "AW", 100.0 * busy)));
+    end
 
     for (int host = 0; host < HOSTS; host++) begin
       longint unsigned bound = grant_bound(host);

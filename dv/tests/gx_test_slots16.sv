@@ -42,7 +42,9 @@ module gx_test_slots16;
   localparam int unsigned RATE_SHARE[RATE_RUNS] = '{512, 2048};
   localparam int unsigned RATE_PAGES = 24;
   localparam longint unsigned FIRST_RATE_PAGE = 64;
-  localparam real RATE_TOLERANCE = 0.10;
+  localparam int unsigned HOST_TRACKERS = 224;
+  localparam int unsigned COPY_TRACKERS = 16;
+  localparam int unsigned FAR_TRIP = 120 + 4 + 2;
 
   setup_t setup;
   longint unsigned now;
@@ -62,6 +64,9 @@ module gx_test_slots16;
   longint unsigned rate_reads[CHANNELS];
   longint unsigned rate_first[CHANNELS];
   longint unsigned rate_last[CHANNELS];
+  bit rate_full;
+  longint unsigned full_reads[CHANNELS];
+  longint unsigned full_cycles;
   longint unsigned rate_writes[CHANNELS];
 
   function automatic longint unsigned far_frame_of(int unsigned channel, caddr_t caddr);
@@ -70,6 +75,7 @@ module gx_test_slots16;
 
   always @(posedge tb.clk) begin
     now++;
+    if (rate_full) full_cycles++;
     if (tb.rst_n === 1'b1) begin
       for (int channel = NEAR_CHANS; channel < CHANNELS; channel++) begin
         // Copy reads start on the source frame, a far frame of the page
@@ -89,6 +95,7 @@ module gx_test_slots16;
             if (rate_reads[channel] == 0) rate_first[channel] = now;
             rate_reads[channel]++;
             rate_last[channel] = now;
+            if (rate_full) full_reads[channel]++;
           end
         end
         if (tb.axi_rsp[channel].r_valid === 1'b1 && tb.axi_req[channel].r_ready === 1'b1 &&
@@ -257,20 +264,34 @@ module gx_test_slots16;
     int unsigned done = 0;
     int unsigned in_flight = 0;
     longint unsigned start;
-    real allowed = 64.0 * 4096.0 / real'(share);
+    int unsigned pool = HOST_TRACKERS;
+    real lines_per_cycle;
+    real allowed;
     logic [31:0] data;
     note($sformatf("copy rate at class share %0d: %0d pages of host %0d", share, RATE_PAGES,
                    host));
     env.reg_write(CLASS_SHARE, share);
+
+    // Take the copy rate of a far channel as the smaller of the effective share and the copy
+    // trackers it can hold over the far round trip
+    for (int index = 0; index < HOSTS; index++) pool -= setup.tracker_min[index];
+    lines_per_cycle = real'(share > 2048 ? 2048 : share) / 4096.0;
+    if (real'(COPY_TRACKERS + pool) / real'(FAR_TRIP) < lines_per_cycle) begin
+      lines_per_cycle = real'(COPY_TRACKERS + pool) / real'(FAR_TRIP);
+    end
+    allowed = real'(GX_LINES_PER_PAGE) / lines_per_cycle;
+    full_cycles = 0;
     for (int channel = 0; channel < CHANNELS; channel++) begin
       rate_reads[channel] = 0;
       rate_writes[channel] = 0;
+      full_reads[channel] = 0;
     end
     rate_page_first = env.pool_page(host, first_page);
     rate_page_last = env.pool_page(host, first_page + RATE_PAGES - 1);
     rate_watch = 1'b1;
     start = cycle;
     while (done < RATE_PAGES && cycle - start < 400_000) begin
+      rate_full = in_flight == COMMAND_DEPTH;
       if (pushed < RATE_PAGES && in_flight < COMMAND_DEPTH) begin
         env.push_command(OP_PIN, env.pool_page(host, first_page + pushed), 0, GX_TIER_NEAR, 0,
                          0, 0, env.take_command_id());
@@ -289,10 +310,11 @@ module gx_test_slots16;
       end
     end
     rate_watch = 1'b0;
+    rate_full = 1'b0;
     void'(expect_true(done == RATE_PAGES, $sformatf("%0d of %0d pins completed", done,
                                                     RATE_PAGES)));
 
-    // Cycles per page on each source channel, against one page per 64 * 4096 / share
+    // Check the reads of each far channel while every command was in flight
     for (int channel = NEAR_CHANS; channel < CHANNELS; channel++) begin
       real span = real'(rate_last[channel] - rate_first[channel] + 1);
       real per_page;
@@ -302,7 +324,7 @@ module gx_test_slots16;
       end
       per_page = span * real'(GX_LINES_PER_PAGE) / real'(rate_reads[channel]);
       note($sformatf(
-           "share %0d, far channel %0d: %0d copy reads in %0.0f cycles, %.0f cycles per page, the share allows %.0f",
+           "share %0d, far channel %0d: %0d copy reads in %0.0f cycles, %.0f cycles per page, specified %.0f",
            share,
            channel,
            rate_reads[channel],
@@ -310,9 +332,16 @@ module gx_test_slots16;
            per_page,
            allowed
            ));
-      void'(expect_true(per_page <= allowed * (1.0 + RATE_TOLERANCE), $sformatf(
-                        "share %0d far channel %0d: %.0f cycles per page, specified %.0f",
-                        share, channel, per_page, allowed)));
+      note($sformatf(
+           "share %0d, far channel %0d: %0d copy reads in %0d cycles with %0d commands in flight, %.0f cycles per page",
+           share, channel, full_reads[channel], full_cycles, COMMAND_DEPTH,
+           full_reads[channel] == 0 ? 0.0 :
+               real'(full_cycles) * real'(GX_LINES_PER_PAGE) / real'(full_reads[channel])));
+      void'(expect_true(real'(full_reads[channel] + 1) >= real'(full_cycles) * lines_per_cycle,
+                        $sformatf(
+                        "share %0d far channel %0d: %0d copy reads in %0d cycles, %.0f specified",
+                        share, channel, full_reads[channel], full_cycles,
+                        real'(full_cycles) * lines_per_cycle)));
     end
     for (int channel = 0; channel < NEAR_CHANS; channel++) begin
       note($sformatf("share %0d, near channel %0d: %0d class writes", share, channel,

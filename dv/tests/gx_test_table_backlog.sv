@@ -45,6 +45,8 @@ module gx_test_table_backlog;
   caddr_t watch_caddr;
   bit watch_armed;
   bit table_read_seen;
+  longint unsigned table_read_cycle;
+  int unsigned class_ahead;
 
   always @(posedge tb.clk) begin
     if (tb.rst_n === 1'b1) begin
@@ -52,9 +54,13 @@ module gx_test_table_backlog;
         if (tb.axi_req[channel].ar_valid === 1'b1 && tb.axi_rsp[channel].ar_ready === 1'b1 &&
             tb.axi_req[channel].ar.id >= CLASS_ID_FIRST) begin
           if (measuring) class_reads[channel]++;
-          if (watch_armed && channel == watch_channel &&
-              caddr_t'(tb.axi_req[channel].ar.addr >> GX_LINE_OFFSET_W) == watch_caddr) begin
-            table_read_seen = 1'b1;
+          if (watch_armed && channel == watch_channel && !table_read_seen) begin
+            if (caddr_t'(tb.axi_req[channel].ar.addr >> GX_LINE_OFFSET_W) == watch_caddr) begin
+              table_read_seen = 1'b1;
+              table_read_cycle = cycle;
+            end else begin
+              class_ahead++;
+            end
           end
         end
       end
@@ -90,6 +96,8 @@ module gx_test_table_backlog;
   task automatic victim_misses(longint unsigned bound);
     longint unsigned worst = 0;
     longint unsigned total = 0;
+    longint unsigned worst_table_wait = 0;
+    int unsigned worst_ahead = 0;
     int unsigned missed = 0;
     host_ctl[VICTIM].keep_responses = 1'b1;
     for (int index = 0; index < VICTIM_MISSES; index++) begin
@@ -101,12 +109,13 @@ module gx_test_table_backlog;
       watch_channel = table_loc.channel;
       watch_caddr = table_loc.caddr;
       table_read_seen = 1'b0;
-      watch_armed = 1'b1;
       host_ctl[VICTIM].seen.delete();
       if (index % 2 == 0) host_ctl[VICTIM].read(line_addr);
       else host_ctl[VICTIM].write(line_addr, random_line());
       while (host_ctl[VICTIM].items.size() > 0) env.cycles(1);
       start = cycle;
+      class_ahead = 0;
+      watch_armed = 1'b1;
       while (host_ctl[VICTIM].seen.size() == 0 && cycle - start < 20_000) env.cycles(1);
       watch_armed = 1'b0;
       if (!expect_true(host_ctl[VICTIM].seen.size() == 1, $sformatf(
@@ -118,6 +127,12 @@ module gx_test_table_backlog;
                         "victim request %0d to page %0d found its table line cached", index,
                         page)));
       total += latency;
+
+      // Note how long the table read took to issue, and how many class reads went first
+      if (table_read_seen && table_read_cycle - start > worst_table_wait) begin
+        worst_table_wait = table_read_cycle - start;
+      end
+      if (class_ahead > worst_ahead) worst_ahead = class_ahead;
       if (latency > worst) worst = latency;
       if (latency > bound) begin
         missed++;
@@ -137,6 +152,9 @@ module gx_test_table_backlog;
          bound,
          missed
          ));
+    note($sformatf(
+         "victim table reads: issued at most %0d cycles after the request, behind at most %0d other class reads of their channel",
+         worst_table_wait, worst_ahead));
   endtask
 
   task automatic run();

@@ -116,25 +116,36 @@ module gx_test_tags;
          "%0d reuses accepted and answered, the planted busy tag dropped once", reused));
   endtask
 
-  // Every request to its own line, so that no request waits on an earlier one to its line
-  task automatic start_full(int unsigned host, longint unsigned first_page);
+  // Every request to its own line, so that no request waits on an earlier one to its line.
+  // Every write_every-th request is a write (0 for reads only, 1 for writes only).
+  task automatic start_full(int unsigned host, longint unsigned first_page,
+                            int unsigned write_every);
     for (int unsigned index = 0; index < FULL_REQUESTS; index++) begin
       hline_t line_addr = host_line(host, first_page + index / GX_LINES_PER_PAGE,
                                     index % GX_LINES_PER_PAGE);
-      if (index % 4 == 3) host_ctl[host].write(line_addr, random_line());
-      else host_ctl[host].read(line_addr);
+      if (write_every != 0 && index % write_every == write_every - 1) begin
+        host_ctl[host].write(line_addr, random_line());
+      end else begin
+        host_ctl[host].read(line_addr);
+      end
     end
   endtask
 
+  function automatic string mix_name(int unsigned write_every);
+    if (write_every == 0) return "reads only";
+    if (write_every == 1) return "writes only";
+    return $sformatf("one write in %0d", write_every);
+  endfunction
+
   // Slow memory holds every request of one host, so that all 256 tags are outstanding
-  task automatic full_tags_slow_memory();
+  task automatic full_tags_slow_memory(int unsigned write_every);
     int unsigned host = 0;
     int rules[TB_CHANNELS];
     longint unsigned delayed = 0;
     location_t first = model.frame_line('{GX_TIER_FAR, env.pool_page(host, 0)}, 0);
     location_t last = model.frame_line('{GX_TIER_FAR, env.pool_page(host, FULL_PAGES)}, 63);
-    note($sformatf("host %0d: %0d requests with memory slowed by %0d cycles", host,
-                   FULL_REQUESTS, SLOW_DELAY));
+    note($sformatf("host %0d: %0d requests (%s) with memory slowed by %0d cycles", host,
+                   FULL_REQUESTS, mix_name(write_every), SLOW_DELAY));
 
     // Delay both far channels over the pages of the requests
     for (int channel = TB_NEAR_CHANS; channel < TB_CHANNELS; channel++) begin
@@ -143,18 +154,19 @@ module gx_test_tags;
     end
     peak[host] = 0;
     watching = 1'b1;
-    start_full(host, 0);
+    start_full(host, 0, write_every);
     env.wait_idle(100_000, "requests against slow memory");
     watching = 1'b0;
     for (int channel = TB_NEAR_CHANS; channel < TB_CHANNELS; channel++) begin
       delayed += mem[channel].rule_hits(rules[channel]);
       mem[channel].clear_rules();
     end
-    note($sformatf("host %0d: at most %0d outstanding, %0d delayed accesses", host, peak[host],
-                   delayed));
+    note($sformatf("host %0d, %s: at most %0d outstanding, %0d delayed accesses", host,
+                   mix_name(write_every), peak[host], delayed));
     void'(expect_true(delayed >= FULL_REQUESTS, "delay rule met too few accesses"));
     void'(expect_true(peak[host] == GX_TAGS, $sformatf(
-                      "host %0d reached only %0d outstanding requests", host, peak[host])));
+                      "host %0d, %s: only %0d outstanding requests", host,
+                      mix_name(write_every), peak[host])));
   endtask
 
   // Withheld response credits hold every response, while the block takes all 256 requests
@@ -167,7 +179,7 @@ module gx_test_tags;
     watching = 1'b1;
     host_ctl[host].withhold_all = 1'b1;
     received = host_ctl[host].received;
-    start_full(host, 16);
+    start_full(host, 16, 4);
     for (int count = 0; count < 10_000 && host_ctl[host].outstanding < GX_TAGS; count++) begin
       env.cycles(1);
     end
@@ -204,7 +216,9 @@ module gx_test_tags;
     env.wait_idle(20_000, "warm-up");
 
     reuse_in_response_cycle();
-    full_tags_slow_memory();
+    full_tags_slow_memory(0);
+    full_tags_slow_memory(1);
+    full_tags_slow_memory(4);
     full_tags_withheld_credits();
     void'(expect_true(covered.exists("host.all_tags_outstanding"),
                       "cover point host.all_tags_outstanding not hit"));
