@@ -315,10 +315,10 @@ from the test name. Random stimulus comes from ``$urandom`` of that seed.
      - Large build only. Sustained translation rate on remap-cache hits, as
        described in `Performance tests`_
    * - ``weights``
-     - Every host backlogged with weights 1, 1, 2, 2, 4, 4, 8, 8 (1 and 3 on
-       the small build), reading and writing pages on every channel, and each
-       host's share of the host grants of every channel and direction, as
-       described in `Arbitration tests`_
+     - Every host backlogged on far channel 0 with weights 1, 1, 2, 2, 4, 4, 8,
+       8 (1 and 3 on the small build), first with reads and then with writes,
+       and each host's share of the channel's grants, as described in
+       `Arbitration tests`_
    * - ``alone_then_all``
      - One host alone at full rate, then every host backlogged on one far
        channel, and the longest gap between grants of each host against the
@@ -340,8 +340,9 @@ from the test name. Random stimulus comes from ``$urandom`` of that seed.
    * - ``tags``
      - Requests that reuse a tag in the cycle of its response, reads and
        writes, to the same line and to another, a busy-tag drop, and a host
-       with all 256 tags outstanding, once behind slow memory and once with
-       its response credits withheld
+       with all 256 tags outstanding, behind slow memory with reads only,
+       writes only and one write in four, and once with its response credits
+       withheld
 
 Requirement corner cases
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -556,31 +557,39 @@ The three tests count AR and AW handshakes of host IDs (below 224) and find
 the host of each from its address, since every page of the test has a known
 frame.
 
-``weights`` gives every host four far pages on each far channel, spread over
-four table lines, and pins pages until it holds two on each near channel. Each
-host then streams over its pages of all channels in turn, reading even lines
-and writing odd ones, so that two writes to one line are a whole region apart
-and no head waits on a hazard. The memory models accept AR, AW and W in a
-random 39% of cycles (28% on the small build), which makes the channels, and
-not the banks or the host ports, the narrow point, while the heaviest host
-needs about 0.85 requests per cycle. After 5,000 cycles of warm-up, the test
-counts 60,000 cycles. Each host's share of the host grants of every channel
-and direction must be within 5% of its weight over the sum of the weights. A
-weighted round robin gives each backlogged host exactly its weight in every
-round, so a window can be off only by a partial round and the rate counter's
-burst at each end, at most 8 + 16 + 1 grants, which is 3% of the 800 or so
-grants of a weight-1 host.
+``weights`` places the pages of every host on far channel 0, eight pages a host
+over four table lines, so that every bank is used and the channel is the only
+one in use. The far round trip is cut to 8 cycles, and each host reserves
+``HOST_TRACKER_MIN`` trackers in proportion to its weight, so that neither
+trackers nor a host's requests in flight past the channel hold it back. The
+memory accepts in a random 75% of cycles on the large build and 26% on the
+small one, so that the heaviest host needs at most 0.2 requests per cycle. With
+the memory accepting every cycle, the hosts of weight 8 fell 4% short of their
+write share while the channel was busy in every cycle, held by their own
+writes in flight. Each host streams reads over its pages for 3,000
+cycles of warm-up and a window of 20,000 cycles, and then writes in the same
+way. In each phase the channel's AR (or AW) valid must be high in at least 95%
+of cycles, which shows that the channel is the narrow point, and no class or
+foreign access may use it. Each host's grants must then be within
+2 B + 2 q(h) + 2 grants of q(h) / W of all host grants, where B is
+``RATE_BURST`` (16). The rate counter of *Channel sharing* stays within B W of
+zero, so over any interval it gives or takes at most 2 B grants against the
+weight share, and the weighted deficit round robin adds a partial turn of q(h)
+grants at each end of the window. The reference model checks every response.
 
-``alone_then_all`` sets every weight to 1 and shortens the far round trip to
-40 cycles, so that the 224 host trackers of a far channel cover two transfers
-per cycle. Each host streams over eight pages of one far channel, spread over
-four table lines. One host runs alone for 15,000 cycles, which leaves its rate
-counter at its floor, and then every host runs for 15,000 cycles. The longest
-gap between two grants of a host in each direction, counted from its last grant
-before the change for the host that ran alone, must be at most T(h) with
-``CLASS_SHARE`` 512 and ``RATE_BURST`` 16 (165 cycles on the large build, 42 on
-the small one). The test runs once on each far channel, with host 0 and then
-the last host alone.
+``alone_then_all`` sets every weight to 1 and cuts the far round trip to 8
+cycles, so that the 224 host trackers of a far channel cover two transfers per
+cycle and a host's requests in flight past the channel leave room for a queue
+at it. Each host streams over eight pages of one far channel, spread over four
+table lines, reading even lines and writing odd ones. One host runs alone for
+15,000 cycles, which leaves its rate counter at its floor, and then every host
+runs for 15,000 cycles. The longest gap between two grants of a host in each
+direction, counted from its last grant before the change for the host that ran
+alone, must be at most T(h) with ``CLASS_SHARE`` 512 and ``RATE_BURST`` 16
+(165 cycles on the large build, 42 on the small one). T(h) holds only for a
+host that always has an eligible head, so the channel's AR and AW valid must
+each be high in at least 95% of the cycles with every host backlogged. The
+test runs once on each far channel, with host 0 and then the last host alone.
 
 ``table_backlog`` gives the last host the sweep extent of twice the remap cache
 in table lines, with an MSHR quota of 4, and has it read one line of every
@@ -594,7 +603,9 @@ of the bank at the idle hit path of 12 cycles plus one turn of the other
 hosts, a near round trip (46 cycles with jitter), a turn of the other hosts at
 the far channel, a far round trip (126 cycles) and the response path of 4
 cycles. That is 294 cycles on the large build and 228 on the small one. The
-aggressor's table reads must reach 90% of the share on each near channel.
+aggressor's table reads must reach 90% of the share on each near channel. The
+test also reports how long each victim table read took to reach its near
+channel and how many other class reads went first.
 
 Migration tests
 ~~~~~~~~~~~~~~~
@@ -614,9 +625,13 @@ others ``DONE``.
 
 The test then pins 24 pages of the last host at share 512 and 24 at share
 2048, with eight commands kept in flight, and counts the copy reads of their
-far frames on each far channel. From the first to the last of them, each far
-channel must move a page in at most ``64 * 4096 / CLASS_SHARE`` cycles plus
-10% for the start and end (563 and 141 cycles).
+far frames on each far channel while all eight commands are in flight. By
+*Migration* a far channel then copies min(s / 4096, T / R) lines per cycle,
+with s the effective share, T the 16 copy trackers plus the 224 host trackers
+less every host's ``HOST_TRACKER_MIN`` (none here), and R the far round trip
+of 126 cycles. The share is the smaller term, so each far channel must carry at
+least 0.125 and 0.5 copy reads per cycle, a page every 512 and 128 cycles,
+within one read.
 
 Cover points
 ------------

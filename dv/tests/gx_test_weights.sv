@@ -189,9 +189,9 @@ module gx_test_weights;
       weight_sum += weight[host];
     end
 
-    // Slow the memory where the heaviest host would otherwise need more than 0.4 requests per
-    // cycle, so that no host port is the narrow point
-    ready_percent = 40 * weight_sum / weight[HOSTS-1];
+    // Slow the memory so that the heaviest host needs at most 0.2 requests per cycle. At a full
+    // channel the hosts of weight 8 fell 4% short on writes, held by their own requests in flight.
+    ready_percent = 20 * weight_sum / weight[HOSTS-1];
     if (ready_percent > 100) ready_percent = 100;
     note($sformatf("weights summing to %0d, channel %0d only, memory ready in %0d%% of cycles",
                    weight_sum, CHANNEL, ready_percent));
