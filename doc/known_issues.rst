@@ -147,16 +147,18 @@ data corruption or hang.
        shows that the unit tests reach those cases.
    * - Host weights at the channels
      - Failing test
-     - ``gx_top_weights_large`` gives the hosts weights 1, 1, 2, 2, 4, 4, 8
-       and 8, keeps every host port busy and counts 60,000 cycles. Every host
-       gets 11.9 to 12.7% of the host grants of every channel and direction,
-       against weight shares of 3.3 to 26.7%, with a tolerance of 5% of the
-       share. Each host sends 0.30 to 0.32 requests per cycle, and the
-       channels accept 0.32 AR per cycle where the memory offers 0.39, so the
-       hosts are held at equal rates ahead of the channel arbiters. On the
-       small build, with weights 1 and 3, each host gets 49.9 to 50.1% against
-       25 and 75%. ``gx_top_weights_large`` and ``gx_top_weights_small`` stay
-       in ``dv/tests.list`` marked as known issues.
+     - ``gx_top_weights_large`` backlogs all eight hosts (weights 1, 1, 2, 2,
+       4, 4, 8, 8) on far channel 0. With reads the channel is valid in every
+       cycle and every host gets its weight share to within 0.1%. With writes
+       the shares are within the tolerance, but AW is valid in only 90.9% of
+       cycles (0.686 AW per cycle where the memory accepts 0.75), so the
+       hosts are held ahead of the channel and the test fails its check that
+       the channel is the narrow point. At a memory that accepts every cycle,
+       the hosts of weight 8 got 25.7% of the AW grants against 26.7%.
+       ``gx_top_weights_small`` (weights 1 and 3) gave each host 50.0% of the
+       grants in each direction with the channel busy in every cycle, at a
+       memory that accepts every cycle. Both stay in ``dv/tests.list`` marked
+       as known issues.
    * - Grant gap after a host ran alone
      - Failing test
      - ``gx_top_alone_then_all_large`` runs host 0 alone on far channel 0 for
@@ -169,22 +171,34 @@ data corruption or hang.
        ``dv/tests.list`` marked as a known issue.
    * - 256 tags outstanding
      - Failing test
-     - *Host ports* lets a host have all 256 tags outstanding, but the block
-       stops returning request credits at 188 outstanding requests when
-       memory holds every read for 3,000 cycles, and at 189 when the host
-       withholds its response credits, on both builds. Requests that reuse a
-       tag in the cycle of its response are accepted. ``gx_top_tags_large`` and
-       ``gx_top_tags_small`` stay in ``dv/tests.list`` marked as known issues,
-       and the cover point ``host.all_tags_outstanding`` is still not hit.
+     - *Host ports* lets a host have all 256 tags outstanding, whatever its mix
+       of reads and writes. The block stops taking a host's requests once it
+       holds 128 reads or 64 writes of that host, plus the 16 requests of its
+       request queue. Behind memory that holds every access for 3,000 cycles,
+       a host reaches 145 outstanding requests with reads only, 80 with writes
+       only and 188 with one write in four, and 189 with one write in four
+       when it withholds its response credits. No mix can reach 256: 128 reads
+       and 64 writes with a full request queue give about 209. The read-return
+       entries and the write-data buffer entries of *Reservations* in the
+       microarchitecture are therefore too few by 128 and 192. Requests that
+       reuse a tag in the cycle of its response are accepted.
+       ``gx_top_tags_large`` and ``gx_top_tags_small`` stay in
+       ``dv/tests.list`` marked as known issues, and the cover point
+       ``host.all_tags_outstanding`` is still not hit.
    * - Copy rate against the class share
      - Missed target, failing test
-     - *Migration* lets each source and destination channel pair move a page
-       every ``64 * 4096 / CLASS_SHARE`` cycles. ``gx_top_slots16_large`` pins
-       24 pages with eight commands in flight, the most the completion queue
-       allows, and counts the copy reads on each far channel. At share 512 a
-       far channel moves a page every 564 and 568 cycles against 512 (the test
-       allows 563), and at share 2048 every 546 and 547 cycles against 128, so
-       the rate does not follow the share. On the small build, with one far
+     - By *Migration* a far channel copies min(s / 4096, T / R) lines per
+       cycle, where T is the 16 copy trackers and the 224 host trackers that
+       no ``HOST_TRACKER_MIN`` reserves, and R the far round trip of 126
+       cycles. The share is the smaller term, so a page should take 512 cycles
+       at share 512 and 128 at 2048. ``gx_top_slots16_large`` pins 24 pages
+       with eight commands in flight, the most the completion queue allows,
+       and counts the copy reads on each far channel while all eight are in
+       flight. In its earlier form, over the whole run, a far channel moved a
+       page every 564 and 568 cycles at share 512 and every 546 and 547 at
+       2048, so the rate does not follow the share. The copies stay within the
+       16 copy trackers, which at the far round trip give 126 / 16 * 64 = 504
+       cycles a page. On the small build, with one far
        channel, a page takes 1,104 cycles at share 512 and 1,102 at 2048.
        Sixteen migrations at once, one of them aborted by a copy error, work on
        the large build. On the small build, where all 16 pages lie on the one
@@ -200,7 +214,13 @@ data corruption or hang.
        host 0. They take 258 to 280 cycles against the bound of 228 that the
        test derives from *Channel sharing* (its table read behind at most the
        class transfer in flight and one turn of the other host). That is about
-       eight class slots of waiting where the bound allows three. On the large
+       eight class slots of waiting where the bound allows three. The bound
+       meets the assumptions of *Channel sharing*: the memory accepts every
+       cycle, the victim has one request outstanding, so it waits for no
+       hazard, tracker or write data, and its table queue has been empty in
+       the last ``RATE_WINDOW`` cycles. The table reads are taken from the
+       class in arrival order instead of from one queue per host by the two
+       tiers, which the guaranteed-rate arbitration adds. On the large
        build, whose bound of 294 cycles allows a turn of each of seven other
        hosts, the longest of 48 misses takes 217 cycles and the test passes.
        The small test stays in ``dv/tests.list`` marked as a known issue.

@@ -764,13 +764,16 @@ self-tests also pass on Verilator, on both builds.
      - fail
      - fail
      - 16 tags reused in the cycle of their response, all accepted. At most
-       188 requests outstanding behind slow memory and 189 with response
-       credits withheld, against 256
+       145 requests outstanding with reads only, 80 with writes only, 188 with
+       one write in four and 189 with response credits withheld, against 256
+       (large build; the small build has not been run in this form)
    * - ``weights``
      - fail
      - fail
-     - Every host gets an equal share of the grants whatever its weight
-       (11.9 to 12.7% on the large build, 50% on the small one)
+     - Large: reads get their weight shares to within 0.1% on a busy
+       channel, writes are within tolerance but AW is valid in only 90.9% of
+       cycles. Small: 50% each for weights 1 and 3 at a memory that accepts
+       every cycle, not yet run at 26%
    * - ``alone_then_all``
      - fail
      - pass
