@@ -196,7 +196,10 @@ data corruption or hang.
        and counts the copy reads on each far channel while all eight are in
        flight. In its earlier form, over the whole run, a far channel moved a
        page every 564 and 568 cycles at share 512 and every 546 and 547 at
-       2048, so the rate does not follow the share. The copies stay within the
+       2048, so the rate does not follow the share. In its present form, at
+       share 512, the far channels moved a page every 523 and 531 cycles with
+       all eight commands in flight; the run at 2048 and the small build were
+       not finished. The copies stay within the
        16 copy trackers, which at the far round trip give 126 / 16 * 64 = 504
        cycles a page. On the small build, with one far
        channel, a page takes 1,104 cycles at share 512 and 1,102 at 2048.
