@@ -7,7 +7,7 @@ RUMUR ?= rumur
 CC := cc
 CFLAGS := -O2 -mcx16 -pthread
 
-VERIFIERS := gx_migrate gx_migrate_progress gx_bank_pipe
+VERIFIERS := gx_migrate gx_migrate_progress gx_bank_pipe gx_bank_pipe_progress
 
 .PHONY: all migrate bank_pipe clean check_rumur
 .SECONDARY:
@@ -33,15 +33,20 @@ migrate: $(BUILD)/gx_migrate.verifier $(BUILD)/gx_migrate_progress.verifier
 	$(call run_verifier,gx_migrate)
 	$(call run_verifier,gx_migrate_progress)
 
-bank_pipe: $(BUILD)/gx_bank_pipe.verifier
+bank_pipe: $(BUILD)/gx_bank_pipe.verifier $(BUILD)/gx_bank_pipe_progress.verifier
 	$(call run_verifier,gx_bank_pipe)
+	$(call run_verifier,gx_bank_pipe_progress)
 
 check_rumur:
 	@command -v $(RUMUR) >/dev/null || { echo "FAIL: $(RUMUR) not found (Debian package rumur)"; exit 1; }
 
-# Drop the progress property from the safety run, because rumur proves it
+# Drop the progress property from the safety runs, because rumur proves it
 # only after a second pass over every state.
 $(BUILD)/gx_migrate.m: $(MODEL_DIR)/gx_migrate.m
+	@mkdir -p $(BUILD)
+	sed '/^liveness/,/;$$/d' $< > $@
+
+$(BUILD)/gx_bank_pipe.m: $(MODEL_DIR)/gx_bank_pipe.m
 	@mkdir -p $(BUILD)
 	sed '/^liveness/,/;$$/d' $< > $@
 
@@ -50,9 +55,10 @@ $(BUILD)/gx_migrate_progress.m: $(MODEL_DIR)/gx_migrate.m
 	@mkdir -p $(BUILD)
 	sed 's/^\(  VALUES:\) [0-9]*;/\1 1;/' $< > $@
 
-$(BUILD)/gx_bank_pipe.m: $(MODEL_DIR)/gx_bank_pipe.m
+# Check progress with the frame numbers abstracted away
+$(BUILD)/gx_bank_pipe_progress.m: $(MODEL_DIR)/gx_bank_pipe.m
 	@mkdir -p $(BUILD)
-	cp $< $@
+	sed 's/^\(  VALUES:\) [0-9]*;/\1 1;/' $< > $@
 
 $(BUILD)/%.c: $(BUILD)/%.m | check_rumur
 	$(RUMUR) --threads $(THREADS) --output $@ $<

@@ -1,15 +1,19 @@
 -- Remap bank pipeline
 
--- One set of two ways, three table lines that all map to it, two MSHRs and a
--- two-entry write-back buffer. The rule "cycle" advances arbitration, RAM
--- read, way select and the translation stage together. Table reads and
--- write-backs complete between cycles, in any order.
+-- One set of two ways, three table lines that all map to it, two MSHRs, a
+-- two-entry write-back buffer and a write queue in front of the single-port
+-- tag and entry RAM. The rule "cycle" advances the RAM read (cycle 5), tag
+-- compare (6), way select (7) and the translation stage (8) together and
+-- registers the op granted by arbitration (4). Table reads and write-backs
+-- complete between cycles, in any order.
 const
   LINES: 3;
   WAYS: 2;
   MSHRS: 2;
   PARKED: 2;
   BUFFERS: 2;
+  QUEUE: 4;
+  VALUES: 2;
 
 type
   line_t: scalarset(LINES);
@@ -17,14 +21,22 @@ type
   mshr_t: scalarset(MSHRS);
   parked_t: 0..PARKED;
   buffer_t: 0..BUFFERS;
+  queue_t: 0..QUEUE;
+  stages_t: 0..4;
 
-  -- One table line reduced to one entry
-  content_t: record
-    frame: 0..1;
+  -- One table line reduced to one entry. The accessed bit sits in a RAM of
+  -- its own, the rest in the tag and entry RAM.
+  entry_t: record
+    frame: 0..VALUES-1;
     migrating: boolean;
+  end;
+
+  content_t: record
+    entry: entry_t;
     access: boolean;
   end;
 
+  -- Reference copy of one way, with the valid and dirty flops
   way_rec_t: record
     valid: boolean;
     tag: line_t;
@@ -32,7 +44,25 @@ type
     dirty: boolean;
   end;
 
-  ways_t: array [way_t] of way_rec_t;
+  -- Tag and entry RAM word
+  word_t: record
+    tag: line_t;
+    entry: entry_t;
+  end;
+
+  queued_t: record
+    way: way_t;
+    word: word_t;
+  end;
+
+  -- One way as an op in the pipeline sees it
+  view_t: record
+    valid: boolean;
+    word: word_t;
+    access: boolean;
+  end;
+
+  views_t: array [way_t] of view_t;
 
   op_kind_t: enum { OP_LOOKUP, OP_SCAN, OP_INSTALL, OP_COMMIT, OP_ABORT,
                     OP_FILL };
@@ -45,17 +75,27 @@ type
     mshr: mshr_t;
   end;
 
-  -- Way select holds both ways as read, with forwarding applied
-  select_stage_t: record
+  view_stage_t: record
     op: op_t;
-    way: ways_t;
+    view: views_t;
   end;
 
   translate_stage_t: record
     op: op_t;
+    view: views_t;
     hit: boolean;
     way: way_t;
-    data: content_t;
+    victim: way_t;
+  end;
+
+  -- Line changes made by the translation stage in one cycle
+  writes_t: record
+    line: boolean;
+    line_way: way_t;
+    word: word_t;
+    access: boolean;
+    access_way: way_t;
+    access_value: boolean;
   end;
 
   -- Copies outside the cache only record whether they are current
@@ -80,9 +120,15 @@ type
   engine_state_t: enum { ENGINE_IDLE, ENGINE_BUSY, ENGINE_MIGRATING };
 
 var
-  ram: ways_t;
+  cache: array [way_t] of way_rec_t;
+  ram: array [way_t] of word_t;
+  accessed: array [way_t] of boolean;
+  queue_count: queue_t;
+  queue: array [0..QUEUE-1] of queued_t;
+  write_slot: boolean;
   read_stage: op_t;
-  select_stage: select_stage_t;
+  compare_stage: view_stage_t;
+  select_stage: view_stage_t;
   translate_stage: translate_stage_t;
   mshr: array [mshr_t] of mshr_rec_t;
   buffer_count: buffer_t;
@@ -104,7 +150,7 @@ end;
 
 function cached(x: line_t): boolean;
 begin
-  return exists w: way_t do ram[w].valid & ram[w].tag = x endexists;
+  return exists w: way_t do cache[w].valid & cache[w].tag = x endexists;
 end;
 
 function buffered(x: line_t): boolean;
@@ -117,27 +163,61 @@ end;
 -- A filled line stays in its way until its parked ops have replayed
 function pinned(w: way_t): boolean;
 begin
-  return ram[w].valid &
+  return cache[w].valid &
     exists m: mshr_t do
-      mshr[m].state = MSHR_REPLAY & mshr[m].line = ram[w].tag
+      mshr[m].state = MSHR_REPLAY & mshr[m].line = cache[w].tag
     endexists;
 end;
 
-function fills_in_flight(): 0..3;
+function is_fill(op: op_t): boolean;
+begin
+  return op.valid & op.kind = OP_FILL;
+end;
+
+-- Ops that can change a line other than its accessed bit
+function is_writer(op: op_t): boolean;
+begin
+  return op.valid &
+    (op.kind = OP_FILL | op.kind = OP_INSTALL | op.kind = OP_COMMIT |
+     op.kind = OP_ABORT);
+end;
+
+function fills_in_flight(): stages_t;
 var
-  n: 0..3;
+  n: stages_t;
 begin
   n := 0;
-  if read_stage.valid & read_stage.kind = OP_FILL then
-    n := n + 1;
-  end;
-  if select_stage.op.valid & select_stage.op.kind = OP_FILL then
-    n := n + 1;
-  end;
-  if translate_stage.op.valid & translate_stage.op.kind = OP_FILL then
-    n := n + 1;
-  end;
+  if is_fill(read_stage) then n := n + 1; end;
+  if is_fill(compare_stage.op) then n := n + 1; end;
+  if is_fill(select_stage.op) then n := n + 1; end;
+  if is_fill(translate_stage.op) then n := n + 1; end;
   return n;
+end;
+
+function writers_in_flight(): stages_t;
+var
+  n: stages_t;
+begin
+  n := 0;
+  if is_writer(read_stage) then n := n + 1; end;
+  if is_writer(compare_stage.op) then n := n + 1; end;
+  if is_writer(select_stage.op) then n := n + 1; end;
+  if is_writer(translate_stage.op) then n := n + 1; end;
+  return n;
+end;
+
+-- The line that the RAM port writes in this cycle leaves the queue with it,
+-- so one queued line costs one bubble and not two.
+function bubble(): boolean;
+begin
+  return write_slot ? queue_count > 1 : queue_count > 0;
+end;
+
+-- Grant a line writer only while the queue has room for it and for every
+-- writer ahead of it
+function room(): boolean;
+begin
+  return queue_count + writers_in_flight() + 1 <= QUEUE;
 end;
 
 procedure clear_op(var op: op_t);
@@ -203,12 +283,11 @@ begin
   end;
 end;
 
--- Record a line change and age every copy outside the cache
-procedure change_line(x: line_t; w: way_t; d: content_t; var line: way_rec_t);
+-- Record a line change in the reference and age every copy outside the cache
+procedure change_line(x: line_t; w: way_t; d: content_t);
 begin
-  line := ram[w];
-  line.data := d;
-  line.dirty := true;
+  cache[w].data := d;
+  cache[w].dirty := true;
   table[x] := d;
   memory_current[x] := false;
   for i := 0 to BUFFERS - 1 do
@@ -238,7 +317,7 @@ begin
   changed := false;
   switch op.kind
   case OP_LOOKUP:
-    if d.frame = 0 & !d.access then
+    if d.entry.frame = 0 & !d.access then
       d.access := true;
       changed := true;
     end;
@@ -251,11 +330,11 @@ begin
     if engine != ENGINE_BUSY then
       error "install the engine does not expect";
     end;
-    if d.migrating then
+    if d.entry.migrating then
       engine := ENGINE_IDLE;
       undefine engine_line;
     else
-      d.migrating := true;
+      d.entry.migrating := true;
       changed := true;
       engine := ENGINE_MIGRATING;
     end;
@@ -263,11 +342,11 @@ begin
     if engine != ENGINE_BUSY then
       error "commit the engine does not expect";
     end;
-    if !d.migrating then
+    if !d.entry.migrating then
       error "commit of an entry that is not migrating";
     end;
-    d.frame := 1 - d.frame;
-    d.migrating := false;
+    d.entry.frame := (d.entry.frame + 1) % VALUES;
+    d.entry.migrating := false;
     changed := true;
     engine := ENGINE_IDLE;
     undefine engine_line;
@@ -275,10 +354,10 @@ begin
     if engine != ENGINE_BUSY then
       error "abort the engine does not expect";
     end;
-    if !d.migrating then
+    if !d.entry.migrating then
       error "abort of an entry that is not migrating";
     end;
-    d.migrating := false;
+    d.entry.migrating := false;
     changed := true;
     engine := ENGINE_IDLE;
     undefine engine_line;
@@ -287,24 +366,41 @@ begin
   end;
 end;
 
--- Translate one op and report the way it writes, if any
-procedure translate(victim: way_t; var write: boolean; var w: way_t;
-                    var line: way_rec_t);
+-- Translate one op and report the line changes it makes
+procedure translate(var writes: writes_t);
 var
   op: op_t;
   x: line_t;
+  y: line_t;
+  v: way_t;
   d: content_t;
   changed: boolean;
   found: boolean;
   m: mshr_t;
 begin
-  write := false;
   op := translate_stage.op;
   x := op.line;
+
+  -- Compare the op's view with the reference set
+  for w: way_t do
+    if translate_stage.view[w].valid != cache[w].valid then
+      error "translation saw a stale valid bit";
+    end;
+    if cache[w].valid &
+       (translate_stage.view[w].word.tag != cache[w].tag |
+        translate_stage.view[w].word.entry != cache[w].data.entry) then
+      error "translation saw a stale tag or entry";
+    end;
+    if cache[w].valid &
+       translate_stage.view[w].access != cache[w].data.access then
+      error "translation saw a stale accessed bit";
+    end;
+  end;
 
   -- Fill the victim way
   if op.kind = OP_FILL then
     m := op.mshr;
+    v := translate_stage.victim;
     if mshr[m].state != MSHR_FILL | mshr[m].line != x then
       error "fill for an MSHR that is not filling";
     end;
@@ -314,15 +410,25 @@ begin
     if !mshr[m].current then
       error "table read returned data older than a write-back in flight";
     end;
-    if ram[victim].valid & ram[victim].dirty then
-      push_buffer(ram[victim].tag, ram[victim].data = table[ram[victim].tag]);
+    if pinned(v) then
+      error "fill evicts a line whose replays are pending";
     end;
-    line.valid := true;
-    line.tag := x;
-    line.data := table[x];
-    line.dirty := false;
-    w := victim;
-    write := true;
+    if cache[v].valid & cache[v].dirty then
+      y := translate_stage.view[v].word.tag;
+      push_buffer(y, translate_stage.view[v].word.entry = table[y].entry &
+                     translate_stage.view[v].access = table[y].access);
+    end;
+    cache[v].valid := true;
+    cache[v].tag := x;
+    cache[v].data := table[x];
+    cache[v].dirty := false;
+    writes.line := true;
+    writes.line_way := v;
+    writes.word.tag := x;
+    writes.word.entry := table[x].entry;
+    writes.access := true;
+    writes.access_way := v;
+    writes.access_value := table[x].access;
     undefine mshr[m].current;
     mshr[m].state := MSHR_REPLAY;
     return;
@@ -339,20 +445,26 @@ begin
     return;
   end;
 
-  -- Apply a hit
+  -- Apply a hit. Accessed bits are written in place, every other change
+  -- joins the write queue as a whole line.
   if translate_stage.hit then
-    if !ram[translate_stage.way].valid | ram[translate_stage.way].tag != x then
-      error "hit on a way that no longer holds the line";
-    end;
-    if translate_stage.data != table[x] then
-      error "translation used a stale entry";
-    end;
-    d := translate_stage.data;
+    v := translate_stage.way;
+    d.entry := translate_stage.view[v].word.entry;
+    d.access := translate_stage.view[v].access;
     apply(op, d, changed);
     if changed then
-      w := translate_stage.way;
-      write := true;
-      change_line(x, w, d, line);
+      change_line(x, v, d);
+      writes.access := d.access != translate_stage.view[v].access;
+      writes.line := d.entry != translate_stage.view[v].word.entry;
+      if writes.access then
+        writes.access_way := v;
+        writes.access_value := d.access;
+      end;
+      if writes.line then
+        writes.line_way := v;
+        writes.word.tag := x;
+        writes.word.entry := d.entry;
+      end;
     end;
     retire(op);
     return;
@@ -387,15 +499,31 @@ begin
   issue_read(m);
 end;
 
--- Select the way from a copy of both ways
-procedure select(var stage: translate_stage_t; ways: ways_t);
+-- Replace each way by the newest queued line and the translation stage's
+-- write of the same cycle
+procedure forward(var view: views_t; writes: writes_t);
 begin
-  stage.hit := false;
+  for i := 0 to QUEUE - 1 do
+    if i < queue_count then
+      view[queue[i].way].valid := true;
+      view[queue[i].way].word := queue[i].word;
+    end;
+  end;
+  if writes.line then
+    view[writes.line_way].valid := true;
+    view[writes.line_way].word := writes.word;
+  end;
+  if writes.access then
+    view[writes.access_way].access := writes.access_value;
+  end;
+end;
+
+procedure tidy(var view: views_t);
+begin
   for w: way_t do
-    if ways[w].valid & ways[w].tag = stage.op.line then
-      stage.hit := true;
-      stage.way := w;
-      stage.data := ways[w].data;
+    if !view[w].valid then
+      undefine view[w];
+      view[w].valid := false;
     end;
   end;
 end;
@@ -403,44 +531,111 @@ end;
 -- Advance one clock edge
 procedure cycle(incoming: op_t; victim: way_t);
 var
-  write: boolean;
-  w: way_t;
-  line: way_rec_t;
-  ways: ways_t;
+  writes: writes_t;
+  valid: array [way_t] of boolean;
+  view: views_t;
+  ram_write: boolean;
+  next_slot: boolean;
 begin
+  -- Sample the flops and the bubble before the edge
+  for w: way_t do
+    valid[w] := cache[w].valid;
+  end;
+  next_slot := bubble();
+
   -- Run the translation stage
-  write := false;
+  undefine writes;
+  writes.line := false;
+  writes.access := false;
   if translate_stage.op.valid then
-    translate(victim, write, w, line);
+    translate(writes);
   end;
 
-  -- Redo way select with the change forwarded
+  -- Use the RAM port for the queue head only after a bubble
+  ram_write := write_slot;
+  if ram_write & read_stage.valid then
+    error "tag and entry RAM read and written in one cycle";
+  end;
+  if ram_write & queue_count = 0 then
+    error "write bubble with an empty write queue";
+  end;
+
+  -- Way select, with the victim picked for a fill. A way that the
+  -- translation stage fills in the same cycle counts as pinned.
   undefine translate_stage;
   translate_stage.op.valid := false;
   if select_stage.op.valid then
-    ways := select_stage.way;
-    if write then
-      ways[w] := line;
-    end;
+    view := select_stage.view;
+    forward(view, writes);
+    tidy(view);
     translate_stage.op := select_stage.op;
-    select(translate_stage, ways);
+    translate_stage.view := view;
+    translate_stage.hit := false;
+    for w: way_t do
+      if view[w].valid & view[w].word.tag = select_stage.op.line then
+        translate_stage.hit := true;
+        translate_stage.way := w;
+      end;
+    end;
+    if select_stage.op.kind = OP_FILL then
+      translate_stage.victim := victim;
+    end;
   end;
 
-  -- Read the old RAM line, then take the forward
+  -- Tag compare with the valid flops and the forward
   undefine select_stage;
   select_stage.op.valid := false;
+  if compare_stage.op.valid then
+    view := compare_stage.view;
+    for w: way_t do
+      view[w].valid := valid[w];
+    end;
+    forward(view, writes);
+    tidy(view);
+    select_stage.op := compare_stage.op;
+    select_stage.view := view;
+  end;
+
+  -- Read the RAMs as they are before the edge. The accessed bits that the
+  -- translation stage writes in the same cycle replace the read of their
+  -- way, because the accessed-bit RAM returns the old bits.
+  undefine compare_stage;
+  compare_stage.op.valid := false;
   if read_stage.valid then
-    select_stage.op := read_stage;
-    select_stage.way := ram;
-    if write then
-      select_stage.way[w] := line;
+    compare_stage.op := read_stage;
+    for w: way_t do
+      compare_stage.view[w].word := ram[w];
+      compare_stage.view[w].access := accessed[w];
+    end;
+    if writes.access then
+      compare_stage.view[writes.access_way].access := writes.access_value;
     end;
   end;
 
-  -- Write the RAM and accept the granted op
-  if write then
-    ram[w] := line;
+  -- Write the queue head, queue the new line and write the accessed bit
+  if ram_write then
+    ram[queue[0].way] := queue[0].word;
+    for i := 0 to QUEUE - 2 do
+      if i + 1 < queue_count then
+        queue[i] := queue[i + 1];
+      end;
+    end;
+    queue_count := queue_count - 1;
+    undefine queue[queue_count];
   end;
+  if writes.line then
+    if queue_count = QUEUE then
+      error "write queue overflow";
+    end;
+    queue[queue_count].way := writes.line_way;
+    queue[queue_count].word := writes.word;
+    queue_count := queue_count + 1;
+  end;
+  if writes.access then
+    accessed[writes.access_way] := writes.access_value;
+  end;
+
+  write_slot := next_slot;
   read_stage := incoming;
 end;
 
@@ -449,10 +644,19 @@ end;
 startstate "table in memory, cache empty"
 begin
   for w: way_t do
-    undefine ram[w];
-    ram[w].valid := false;
+    undefine cache[w];
+    cache[w].valid := false;
   end;
+  undefine ram;
+  for w: way_t do
+    accessed[w] := false;
+  end;
+  undefine queue;
+  queue_count := 0;
+  write_slot := false;
   clear_op(read_stage);
+  undefine compare_stage;
+  compare_stage.op.valid := false;
   undefine select_stage;
   select_stage.op.valid := false;
   undefine translate_stage;
@@ -463,8 +667,8 @@ begin
   undefine buffer;
   buffer_count := 0;
   for x: line_t do
-    table[x].frame := 1;
-    table[x].migrating := false;
+    table[x].entry.frame := VALUES - 1;
+    table[x].entry.migrating := false;
     table[x].access := false;
     memory_current[x] := true;
   end;
@@ -473,16 +677,19 @@ begin
   undefine engine_line;
 end;
 
--- Grant one source per cycle
+-- Grant one source per cycle, or nothing in a write bubble
 
+-- A fill picks its victim in way select. The way that a fill in the
+-- translation stage takes in the same cycle counts as pinned.
 function victim_allowed(v: way_t): boolean;
 begin
-  return !(translate_stage.op.valid & translate_stage.op.kind = OP_FILL &
-           pinned(v));
+  return !(is_fill(select_stage.op) &
+           (pinned(v) |
+            is_fill(translate_stage.op) & translate_stage.victim = v));
 end;
 
 ruleset v: way_t do
-  rule "cycle with a bubble"
+  rule "cycle with nothing granted"
     victim_allowed(v)
   ==>
   var
@@ -495,7 +702,7 @@ ruleset v: way_t do
   -- Host lookups and scanner clears share one source
   ruleset x: line_t; scan: boolean do
     rule "cycle granting a lookup or scan"
-      victim_allowed(v) & !requester_busy
+      victim_allowed(v) & !bubble() & !requester_busy
     ==>
     var
       op: op_t;
@@ -512,7 +719,7 @@ ruleset v: way_t do
 
   ruleset x: line_t do
     rule "cycle granting an install"
-      victim_allowed(v) & engine = ENGINE_IDLE
+      victim_allowed(v) & !bubble() & room() & engine = ENGINE_IDLE
     ==>
     var
       op: op_t;
@@ -530,7 +737,7 @@ ruleset v: way_t do
 
   ruleset commit: boolean do
     rule "cycle granting a commit or abort"
-      victim_allowed(v) & engine = ENGINE_MIGRATING
+      victim_allowed(v) & !bubble() & room() & engine = ENGINE_MIGRATING
     ==>
     var
       op: op_t;
@@ -548,7 +755,7 @@ ruleset v: way_t do
   ruleset m: mshr_t do
     -- Grant a fill only while the buffer has room for every fill's victim
     rule "cycle granting a fill"
-      victim_allowed(v) & mshr[m].state = MSHR_DATA &
+      victim_allowed(v) & !bubble() & room() & mshr[m].state = MSHR_DATA &
       buffer_count + fills_in_flight() < BUFFERS
     ==>
     var
@@ -565,7 +772,9 @@ ruleset v: way_t do
     end;
 
     rule "cycle granting a replay"
-      victim_allowed(v) & mshr[m].state = MSHR_REPLAY & mshr[m].count > 0
+      victim_allowed(v) & !bubble() & mshr[m].state = MSHR_REPLAY &
+      mshr[m].count > 0 &
+      (!is_writer(mshr[m].parked[0]) | room())
     ==>
     var
       op: op_t;
@@ -623,17 +832,40 @@ ruleset i: 0..BUFFERS-1 do
   end;
 end;
 
--- Check the cache against the table
+-- Check the cache, the RAMs and the table
+
+-- Compare a way of the reference with its newest queued line or the RAM
+function holds_cached(w: way_t): boolean;
+var
+  word: word_t;
+begin
+  word := ram[w];
+  for i := 0 to QUEUE - 1 do
+    if i < queue_count & queue[i].way = w then
+      word := queue[i].word;
+    end;
+  end;
+  return word.tag = cache[w].tag & word.entry = cache[w].data.entry &
+         accessed[w] = cache[w].data.access;
+end;
 
 invariant "cached lines match the table"
   forall w: way_t do
-    !ram[w].valid | ram[w].data = table[ram[w].tag]
+    !cache[w].valid | cache[w].data = table[cache[w].tag]
   endforall;
 
 invariant "no line cached twice"
   forall v: way_t do forall w: way_t do
-    v = w | !ram[v].valid | !ram[w].valid | ram[v].tag != ram[w].tag
+    v = w | !cache[v].valid | !cache[w].valid | cache[v].tag != cache[w].tag
   endforall endforall;
+
+invariant "RAM and write queue hold the cached set"
+  forall w: way_t do
+    !cache[w].valid | holds_cached(w)
+  endforall;
+
+invariant "write queue holds at most two lines"
+  queue_count <= 2;
 
 invariant "one write-back of a table line in flight"
   forall i: 0..BUFFERS-1 do forall j: 0..BUFFERS-1 do
@@ -649,7 +881,7 @@ invariant "memory holds every line neither cached nor buffered"
 -- Cover the colliding cases
 
 cover "fill forwarded to a younger op on its line"
-  translate_stage.op.valid & translate_stage.op.kind = OP_FILL &
+  is_fill(translate_stage.op) &
   select_stage.op.valid & select_stage.op.kind != OP_FILL &
   select_stage.op.line = translate_stage.op.line;
 
@@ -657,6 +889,26 @@ cover "commit forwarded to a younger lookup of its line"
   translate_stage.op.valid & translate_stage.op.kind = OP_COMMIT &
   select_stage.op.valid & select_stage.op.kind = OP_LOOKUP &
   select_stage.op.line = translate_stage.op.line;
+
+cover "queued line forwarded in tag compare"
+  compare_stage.op.valid & queue_count > 0;
+
+cover "queued line forwarded in way select"
+  select_stage.op.valid & queue_count > 0 & write_slot;
+
+cover "two queued writes to one way"
+  queue_count = 2 & queue[0].way = queue[1].way;
+
+cover "fills of one set in adjacent cycles"
+  is_fill(translate_stage.op) & is_fill(select_stage.op);
+
+cover "commit and fill of one set in adjacent cycles"
+  translate_stage.op.valid & select_stage.op.valid &
+  (translate_stage.op.kind = OP_COMMIT & select_stage.op.kind = OP_FILL |
+   translate_stage.op.kind = OP_FILL & select_stage.op.kind = OP_COMMIT);
+
+cover "queued line waits for a read to leave the port"
+  queue_count > 0 & !write_slot & read_stage.valid;
 
 cover "table read served from the write-back buffer"
   exists m: mshr_t do
@@ -670,11 +922,11 @@ cover "ops parked behind an MSHR after its fill"
   exists m: mshr_t do mshr[m].state = MSHR_REPLAY & mshr[m].count = 2 endexists;
 
 cover "fill evicts a dirty line"
-  translate_stage.op.valid & translate_stage.op.kind = OP_FILL &
-  forall w: way_t do ram[w].valid & ram[w].dirty endforall;
+  is_fill(translate_stage.op) &
+  forall w: way_t do cache[w].valid & cache[w].dirty endforall;
 
 -- Check progress
 
-liveness "every op completes"
-  !requester_busy & engine != ENGINE_BUSY &
+liveness "every op completes and the write queue drains"
+  !requester_busy & engine != ENGINE_BUSY & queue_count = 0 &
   forall m: mshr_t do mshr[m].state = MSHR_FREE endforall;
