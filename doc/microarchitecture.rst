@@ -219,38 +219,50 @@ in cycle 5 and compared in cycle 6. Forwarding, the entry pick and the MSHR and
 slot matches happen in cycle 7, and the translation stage in cycle 8 registers
 its outputs, so a sub-queue append is seen in cycle 9.
 
-The tag and entry arrays of each way sit on single-port SRAM macros, which
-have no write mask, so the translation stage never writes part of a line.
-Every change that it makes to a line other than to its accessed bits (fill,
-install, commit, abort, lock and relock) is formed as the whole new line and
-its tag, and enters a write queue of four lines per bank. A queued write takes
-the RAM port in a cycle in which no operation reads it. The bank arbiter grants
-nothing in a cycle in which the write queue holds a line, so the RAM port is
-free for the head of the queue in the next cycle. Such a cycle is a write
-bubble. An operation that can write a line is granted only while the queue has
-room for it and for every such operation ahead of it in the pipeline, so the
-translation stage never waits for the queue. The bubble is charged, in the
-bank's rate counters, to the host that the operation is charged to, when the
-operation is granted.
+The tag and entry arrays of each way sit on single-port SRAM macros, which have
+no write mask, so the translation stage never writes part of a line. Every
+change that it makes to a line other than to its accessed bits (fill, install,
+commit, abort, lock and relock) is formed as the whole new line and its tag,
+and enters a write queue of four lines per bank. A queued write takes the RAM
+port in a cycle in which no operation reads it. The bank arbiter grants nothing
+in a cycle in which the write queue holds a line, so the RAM port is free for
+the head of the queue in the next cycle. Such a cycle is a write bubble. The
+line that the RAM writes in a cycle no longer counts for that cycle's bubble,
+so each queued line costs one bubble and not two. An operation that can write a
+line is granted only while the queue has room for it and for every such
+operation ahead of it in the pipeline, so the translation stage never waits for
+the queue. A line joins the queue at most once per cycle and every cycle after
+a bubble writes one, so the queue never holds more than two lines and the room
+rule only holds back an operation with three or more line writers ahead of it.
+The bubble is charged, in the bank's rate counters, to the host that the
+operation is charged to, when the operation is granted.
 
 An operation in cycle 6 or 7 compares its set with every line in the write
 queue and with the line that the translation stage writes in the same cycle.
 The newest matching line replaces the way read from the RAM, so an operation
 always sees every change made before it reached the translation stage. Two
 changes to one way of one set can be queued at once, and forwarding takes the
-newer.
+newer. The line taken in cycle 6 is carried to cycle 7 in the pipeline
+register, because the head that the RAM writes while the operation is in
+cycle 6 has left the queue by cycle 7, after the operation read the old line.
 
 The accessed bits of each way sit in a RAM of their own with one write enable
 per bit, so the translation stage sets or clears a bit without writing the
-entry and without a bubble. The valid, dirty, pin and replacement bits are
-kept in flops.
+entry and without a bubble. It writes the whole accessed vector of the line
+that it changes. An operation that reads a set in cycle 5 while the
+translation stage writes the accessed bits of that set does not read the
+written way's accessed-bit RAM. The bits written are registered and replace
+the read in cycle 6, because the forwards of cycles 6 and 7 only see writes of
+their own cycle. The valid, dirty, pin and replacement bits are kept in flops.
 
-The cycle model of the bank pipeline found two more rules, which the RTL
-follows. A way whose line has an MSHR with replays pending is never chosen as a
+The cycle model of the bank pipeline found more rules, which the RTL must
+follow. A way whose line has an MSHR with replays pending is never chosen as a
 victim, because a replay that misses would join its own MSHR and wait forever.
-A fill is granted only while the write-back buffer has room for the victim of
-every fill in the pipeline. A lookup or migration operation whose table line
-has an open MSHR parks on it even on a hit.
+A fill picks its victim in cycle 7, and the way that a fill in the translation
+stage takes in the same cycle counts as pinned. A fill is granted only while
+the write-back buffer has room for the victim of every fill in the pipeline. A
+lookup or migration operation whose table line has an open MSHR parks on it
+even on a hit.
 
 Each host has eight miss-buffer entries in each bank. At most two
 migration operations or scanner visits that can miss are in a bank at once, and

@@ -46,9 +46,11 @@ $(BUILD)/gx_migrate.m: $(MODEL_DIR)/gx_migrate.m
 	@mkdir -p $(BUILD)
 	sed '/^liveness/,/;$$/d' $< > $@
 
+# Leave the aborts out of the pipeline's safety run to keep it under five
+# minutes. The progress run keeps them.
 $(BUILD)/gx_bank_pipe.m: $(MODEL_DIR)/gx_bank_pipe.m
 	@mkdir -p $(BUILD)
-	sed '/^liveness/,/;$$/d' $< > $@
+	sed -e '/^liveness/,/;$$/d' -e 's/^\(  ABORTS:\) true;/\1 false;/' $< > $@
 
 # Check progress with the data abstracted away
 $(BUILD)/gx_migrate_progress.m: $(MODEL_DIR)/gx_migrate.m

@@ -1,11 +1,5 @@
 -- Remap bank pipeline
 
--- One set of two ways, three table lines that all map to it, two MSHRs, a
--- two-entry write-back buffer and a write queue in front of the single-port
--- tag and entry RAM. The rule "cycle" advances the RAM read (cycle 5), tag
--- compare (6), way select (7) and the translation stage (8) together and
--- registers the op granted by arbitration (4). Table reads and write-backs
--- complete between cycles, in any order.
 const
   LINES: 3;
   WAYS: 2;
@@ -14,6 +8,7 @@ const
   BUFFERS: 2;
   QUEUE: 4;
   VALUES: 2;
+  ABORTS: true;
 
 type
   line_t: scalarset(LINES);
@@ -518,6 +513,7 @@ begin
   end;
 end;
 
+-- Forget what an op holds for an invalid way
 procedure tidy(var view: views_t);
 begin
   for w: way_t do
@@ -560,8 +556,7 @@ begin
     error "write bubble with an empty write queue";
   end;
 
-  -- Way select, with the victim picked for a fill. A way that the
-  -- translation stage fills in the same cycle counts as pinned.
+  -- Select the way, and take the victim of a fill
   undefine translate_stage;
   translate_stage.op.valid := false;
   if select_stage.op.valid then
@@ -737,7 +732,8 @@ ruleset v: way_t do
 
   ruleset commit: boolean do
     rule "cycle granting a commit or abort"
-      victim_allowed(v) & !bubble() & room() & engine = ENGINE_MIGRATING
+      victim_allowed(v) & !bubble() & room() & engine = ENGINE_MIGRATING &
+      (commit | ABORTS)
     ==>
     var
       op: op_t;
