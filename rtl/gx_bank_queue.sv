@@ -44,6 +44,9 @@ module gx_bank_queue
     input logic relock_valid,
     input gx_rop_t relock_op,
 
+    // Grants held back for the remap write queue
+    input gx_grant_hold_t grant_hold,
+
     // Granted operation
     output logic grant_valid,
     output gx_rop_t grant_op
@@ -309,11 +312,16 @@ module gx_bank_queue
   );
 
   // Relocks first, then a visit or a migration operation within their share
-  assign grant_relock = relock_valid;
-  assign grant_visit = !grant_relock && visit_eligible && (mop_gap == '0 || !host_grant_valid);
-  assign grant_mop = !grant_relock && !grant_visit && mop_head_valid
+  assign grant_relock = relock_valid && !grant_hold.bubble && !grant_hold.no_room;
+  assign grant_visit = !grant_hold.bubble && !grant_relock && visit_eligible
       && (mop_gap == '0 || !host_grant_valid);
-  assign grant_host = !grant_relock && !grant_visit && !grant_mop && host_grant_valid;
+  assign grant_mop = !grant_hold.bubble && !(grant_hold.no_room && rop_writes_line(
+      mop_op.kind
+  )) && !grant_relock && !grant_visit && mop_head_valid && (mop_gap == '0 || !host_grant_valid);
+  assign grant_host = !grant_hold.bubble && !(grant_hold.no_room && internal_valid[granted_host]
+      && rop_writes_line(
+      internal_op[granted_host].kind
+  )) && !grant_relock && !grant_visit && !grant_mop && host_grant_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

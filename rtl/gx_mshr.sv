@@ -28,6 +28,8 @@ module gx_mshr
 
     // Fills wait for a write-back credit and for a set without an install
     input logic buffer_available,
+    input logic address_install,
+    input logic [GX_SET_W-1:0] address_install_set,
     input logic read_install,
     input logic [GX_SET_W-1:0] read_install_set,
     input logic select_install,
@@ -168,14 +170,16 @@ module gx_mshr
   end
 
   // Fills ready to enter the pipeline
-  // A fill waits while a fill or relock of its set is in the read or
-  // way-select stage, because both would choose their victim from one state.
+  // A fill waits while a fill or relock of its set is in the address, read
+  // or way-select stage, because both would choose their victim from one
+  // state.
   always_comb begin
     logic [GX_SET_W-1:0] set;
     for (int index = 0; index < MSHRS; index++) begin
       set = tline_set(mshr_tline[index], SET_W);
       fill_ready[index] = mshr_valid[index] && state[index] == GX_MSHR_READY
           && (error[index] || (buffer_available
+          && !(address_install && address_install_set == set)
           && !(read_install && read_install_set == set)
           && !(select_install && select_install_set == set)));
     end

@@ -1,5 +1,6 @@
 rtl/gx_remap_pkg.sv
 rtl/gx_bank_queue.sv
+rtl/gx_remap_write_queue.sv
 rtl/gx_remap_store.sv
 rtl/gx_remap_lookup.sv
 rtl/gx_remap_xlate.sv

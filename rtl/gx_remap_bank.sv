@@ -71,7 +71,6 @@ module gx_remap_bank
 
   localparam int unsigned HOSTS = CFG.hosts;
   localparam int unsigned MSHRS = CFG.mshrs;
-  localparam int unsigned SET_W = $clog2(CFG.sets);
 
   if (CFG.banks != 1 && CFG.banks != 4) begin : g_banks_check
     $error("gx_remap_bank: banks must be 1 or 4");
@@ -94,6 +93,11 @@ module gx_remap_bank
   logic mop_done;
 
   // Storage
+  logic address_valid;
+  logic [GX_SET_W-1:0] address_set;
+  logic [CFG.write_queue_depth-1:0] queue_valid;
+  gx_line_write_t [CFG.write_queue_depth-1:0] queue_line;
+  gx_grant_hold_t grant_hold;
   logic [CFG.ways-1:0][GX_TLINE_W-1:0] read_tag;
   logic [CFG.ways-1:0][GX_HOST_W-1:0] read_owner;
   logic [CFG.ways-1:0] read_locked;
@@ -105,6 +109,8 @@ module gx_remap_bank
   gx_rchg_t change;
 
   // Lookup
+  logic address_install;
+  logic [GX_SET_W-1:0] address_install_set;
   logic read_install;
   logic [GX_SET_W-1:0] read_install_set;
   logic select_install;
@@ -120,6 +126,7 @@ module gx_remap_bank
   logic [GX_WAY_W-1:0] xlate_way;
   logic xlate_way_valid;
   logic xlate_way_dirty;
+  logic xlate_way_locked;
   logic [GX_HOST_W-1:0] xlate_way_owner;
   logic [GX_TLINE_W-1:0] xlate_way_tag;
   logic xlate_victim_found;
@@ -198,6 +205,7 @@ module gx_remap_bank
       .free_entry(free_entry),
       .relock_valid(relock_valid),
       .relock_op(relock_op),
+      .grant_hold(grant_hold),
       .grant_valid(grant_valid),
       .grant_op(grant_op)
   );
@@ -207,8 +215,8 @@ module gx_remap_bank
   ) u_store (
       .clk(clk),
       .rst_n(rst_n),
-      .read_enable(grant_valid),
-      .read_set(tline_set(page_tline(grant_op.page), SET_W)),
+      .read_enable(address_valid),
+      .read_set(address_set),
       .read_tag(read_tag),
       .read_owner(read_owner),
       .read_locked(read_locked),
@@ -218,6 +226,8 @@ module gx_remap_bank
       .read_pinned(read_pinned),
       .read_plru(read_plru),
       .change(change),
+      .queue_valid(queue_valid),
+      .queue_line(queue_line),
       .invalidate(init_start)
   );
 
@@ -228,6 +238,8 @@ module gx_remap_bank
       .rst_n(rst_n),
       .grant_valid(grant_valid),
       .grant_op(grant_op),
+      .address_valid(address_valid),
+      .address_set(address_set),
       .read_tag(read_tag),
       .read_owner(read_owner),
       .read_locked(read_locked),
@@ -237,11 +249,16 @@ module gx_remap_bank
       .read_pinned(read_pinned),
       .read_plru(read_plru),
       .change(change),
+      .queue_valid(queue_valid),
+      .queue_line(queue_line),
+      .grant_hold(grant_hold),
       .at_quota(at_quota),
       .over_quota(over_quota),
       .mshr_valid(mshr_valid),
       .mshr_tline(mshr_tline),
       .slot_view(slot_view),
+      .address_install(address_install),
+      .address_install_set(address_install_set),
       .read_install(read_install),
       .read_install_set(read_install_set),
       .select_install(select_install),
@@ -254,6 +271,7 @@ module gx_remap_bank
       .xlate_way(xlate_way),
       .xlate_way_valid(xlate_way_valid),
       .xlate_way_dirty(xlate_way_dirty),
+      .xlate_way_locked(xlate_way_locked),
       .xlate_way_owner(xlate_way_owner),
       .xlate_way_tag(xlate_way_tag),
       .xlate_victim_found(xlate_victim_found),
@@ -279,6 +297,7 @@ module gx_remap_bank
       .xlate_way(xlate_way),
       .xlate_way_valid(xlate_way_valid),
       .xlate_way_dirty(xlate_way_dirty),
+      .xlate_way_locked(xlate_way_locked),
       .xlate_way_owner(xlate_way_owner),
       .xlate_way_tag(xlate_way_tag),
       .xlate_victim_found(xlate_victim_found),
@@ -349,6 +368,8 @@ module gx_remap_bank
       .internal_op(internal_op),
       .free_entry(free_entry),
       .buffer_available(buffer_available),
+      .address_install(address_install),
+      .address_install_set(address_install_set),
       .read_install(read_install),
       .read_install_set(read_install_set),
       .select_install(select_install),
@@ -411,6 +432,8 @@ module gx_remap_bank
       .buffer_release_index(buffer_release_index),
       .buffer_newest(buffer_newest),
       .buffer_error(buffer_error),
+      .address_install(address_install),
+      .address_install_set(address_install_set),
       .read_install(read_install),
       .read_install_set(read_install_set),
       .select_install(select_install),

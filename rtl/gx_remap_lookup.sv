@@ -4,7 +4,8 @@ module gx_remap_lookup
   import gx_pkg::*;
   import gx_remap_pkg::*;
 #(
-    parameter gx_cfg_t CFG = GX_CFG_LARGE
+    parameter gx_cfg_t CFG = GX_CFG_LARGE,
+    localparam int unsigned QUEUE_DEPTH = CFG.write_queue_depth
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,6 +13,10 @@ module gx_remap_lookup
     // Granted operation
     input logic grant_valid,
     input gx_rop_t grant_op,
+
+    // Set read by the address stage
+    output logic address_valid,
+    output logic [GX_SET_W-1:0] address_set,
 
     // Storage read data
     input logic [CFG.ways-1:0][GX_TLINE_W-1:0] read_tag,
@@ -23,8 +28,11 @@ module gx_remap_lookup
     input logic [CFG.ways-1:0] read_pinned,
     input logic [CFG.ways-2:0] read_plru,
 
-    // Change made by the translation stage this cycle
+    // Change made by the translation stage this cycle, and the queued lines
     input gx_rchg_t change,
+    input logic [QUEUE_DEPTH-1:0] queue_valid,
+    input gx_line_write_t [QUEUE_DEPTH-1:0] queue_line,
+    output gx_grant_hold_t grant_hold,
 
     // Replacement quotas
     input logic [CFG.hosts-1:0] at_quota,
@@ -36,6 +44,8 @@ module gx_remap_lookup
     input gx_slot_view_t [CFG.slots-1:0] slot_view,
 
     // Fill and relock sets in flight
+    output logic address_install,
+    output logic [GX_SET_W-1:0] address_install_set,
     output logic read_install,
     output logic [GX_SET_W-1:0] read_install_set,
     output logic select_install,
@@ -52,6 +62,7 @@ module gx_remap_lookup
     output logic [GX_WAY_W-1:0] xlate_way,
     output logic xlate_way_valid,
     output logic xlate_way_dirty,
+    output logic xlate_way_locked,
     output logic [GX_HOST_W-1:0] xlate_way_owner,
     output logic [GX_TLINE_W-1:0] xlate_way_tag,
     output logic xlate_victim_found,
@@ -69,6 +80,8 @@ module gx_remap_lookup
   localparam int unsigned MSHRS = CFG.mshrs;
   localparam int unsigned SLOTS = CFG.slots;
   localparam int unsigned HOST_INDEX_W = (CFG.hosts > 1) ? $clog2(CFG.hosts) : 1;
+  localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 6);
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
 
   // Index of a host field, which is as wide as the largest build
   // verilator lint_off UNUSEDSIGNAL
@@ -83,10 +96,16 @@ module gx_remap_lookup
     logic [GX_WAY_W-1:0] way;
     logic valid;
     logic dirty;
+    logic locked;
     logic [GX_HOST_W-1:0] owner;
     logic [GX_TLINE_W-1:0] tag;
     logic victim_found;
   } way_state_t;
+
+  gx_rop_t address_op;
+  logic [COUNT_W-1:0] queued;
+  logic [COUNT_W-1:0] writes_ahead;
+  logic queue_pop;
 
   logic read_stage_valid;
   gx_rop_t read_op;
@@ -97,6 +116,8 @@ module gx_remap_lookup
   // The replacement tree is written bit by bit, so its update is not forwarded.
   gx_rchg_t change_q;
   // verilator lint_on UNUSEDSIGNAL
+  logic [WAYS-1:0] forward_hit;
+  logic [WAYS-1:0][QUEUE_W-1:0] forward_index;
 
   logic [WAYS-1:0] meta_valid;
   logic [WAYS-1:0] meta_dirty;
@@ -166,38 +187,6 @@ module gx_remap_lookup
     return way;
   endfunction
 
-  // Apply one change to an entry
-  function automatic gx_entry_t patch_entry(gx_entry_t entry, logic entry_write, logic access_write,
-                                            gx_entry_t update);
-    gx_entry_t result;
-    result = entry;
-    if (entry_write) begin
-      result.migrating = update.migrating;
-      result.tier = update.tier;
-      result.frame = update.frame;
-    end
-    if (access_write) begin
-      result.accessed = update.accessed;
-    end
-    return result;
-  endfunction
-
-  // Apply one change that is not an install to a line
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic gx_tline_t patch_line(gx_tline_t line, gx_rchg_t update);
-    // verilator lint_on UNUSEDSIGNAL
-    gx_tline_t result;
-    result = line;
-    result[update.slot] =
-        patch_entry(line[update.slot], update.entry_write, update.access_write, update.entry);
-    if (update.access_clear) begin
-      for (int slot = 0; slot < GX_ENTRIES_PER_TLINE; slot++) begin
-        result[slot].accessed = 1'b0;
-      end
-    end
-    return result;
-  endfunction
-
   // Apply the current change to an operation that already chose its way
   // An install of the operation's own line turns it into a hit, and an
   // install over its hit way turns it into a miss. Fills and relocks of one
@@ -223,6 +212,7 @@ module gx_remap_lookup
           state_out.way = update.way;
           state_out.valid = 1'b1;
           state_out.dirty = update.dirty;
+          state_out.locked = update.locked;
           state_out.owner = update.owner;
           state_out.tag = tline_tag(update.tline, SET_W, CFG.banks);
           line_out = update.data;
@@ -230,24 +220,57 @@ module gx_remap_lookup
           state_out.hit = 1'b0;
         end
       end else if (chosen && state.way == update.way) begin
-        line_out = patch_line(line, update);
+        line_out = update.data;
         if (update.dirty) begin
           state_out.dirty = 1'b1;
+        end
+        if (update.lock) begin
+          state_out.locked = 1'b1;
         end
       end
     end
   endfunction
 
-  // Register the granted operation and the last change
+  // Address stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      address_valid <= 1'b0;
+      address_op <= '0;
+    end else begin
+      address_valid <= grant_valid;
+      if (grant_valid) begin
+        address_op <= grant_op;
+      end
+    end
+  end
+
+  assign address_set = tline_set(page_tline(address_op.page), SET_W);
+
+  // Hold the arbiter for the write queue
+  // A line that is written in this cycle no longer holds it, because the RAM
+  // port is free again in the next cycle. Room is counted for every operation
+  // that can write a line from its grant on, and a pop is not counted.
+  always_comb begin
+    writes_ahead = COUNT_W'(address_valid && rop_writes_line(address_op.kind)) +
+        COUNT_W'(read_stage_valid && rop_writes_line(read_op.kind)) +
+        COUNT_W'(select_stage_valid && rop_writes_line(select_stage_op.kind)) +
+        COUNT_W'(xlate_valid && rop_writes_line(xlate_op.kind));
+    queued = COUNT_W'($countones(queue_valid));
+    queue_pop = queue_valid[0] && !address_valid;
+    grant_hold.bubble = queued > COUNT_W'(queue_pop);
+    grant_hold.no_room = 32'(queued) - 32'(queue_pop) + 32'(writes_ahead) + 1 > QUEUE_DEPTH;
+  end
+
+  // RAM read stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_stage_valid <= 1'b0;
       read_op <= '0;
       change_q <= '0;
     end else begin
-      read_stage_valid <= grant_valid;
-      if (grant_valid) begin
-        read_op <= grant_op;
+      read_stage_valid <= address_valid;
+      if (address_valid) begin
+        read_op <= address_op;
       end
       change_q <= change;
     end
@@ -257,9 +280,24 @@ module gx_remap_lookup
   assign read_set = tline_set(read_tline, SET_W);
   assign read_tag_of_op = tline_tag(read_tline, SET_W, CFG.banks);
 
-  // Add the change that the RAM read missed
-  // The change of the previous cycle was written on the same edge as this
-  // read, and the RAMs return the old data then.
+  // Find the newest queued line of each way of the set
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      forward_hit[way]   = 1'b0;
+      forward_index[way] = '0;
+      for (int index = 0; index < QUEUE_DEPTH; index++) begin
+        if (queue_valid[index] && queue_line[index].set == read_set
+            && queue_line[index].way[WAY_W-1:0] == WAY_W'(way)) begin
+          forward_hit[way]   = 1'b1;
+          forward_index[way] = QUEUE_W'(index);
+        end
+      end
+    end
+  end
+
+  // Add the queued lines and the change that the RAM read missed
+  // The change of the previous cycle updated the flops and the access bits on
+  // the edge of this read, which returned the old state.
   always_comb begin
     meta_valid = read_valid;
     meta_dirty = read_dirty;
@@ -267,6 +305,13 @@ module gx_remap_lookup
     meta_locked = read_locked;
     meta_owner = read_owner;
     meta_tag = read_tag;
+    for (int way = 0; way < WAYS; way++) begin
+      if (forward_hit[way]) begin
+        meta_locked[way] = queue_line[forward_index[way]].locked;
+        meta_owner[way] = queue_line[forward_index[way]].owner;
+        meta_tag[way] = tline_tag(queue_line[forward_index[way]].tline, SET_W, CFG.banks);
+      end
+    end
     if (change_q.valid && change_q.set == read_set) begin
       if (change_q.install) begin
         meta_valid[change_q.way[WAY_W-1:0]] = 1'b1;
@@ -339,16 +384,19 @@ module gx_remap_lookup
     read_state.way[WAY_W-1:0] = read_sel_way;
     read_state.valid = meta_valid[read_sel_way];
     read_state.dirty = meta_dirty[read_sel_way];
+    read_state.locked = meta_locked[read_sel_way];
     read_state.owner = meta_owner[read_sel_way];
     read_state.tag = meta_tag[read_sel_way];
     read_state.victim_found = (free_ways != '0) || (candidates != '0);
     read_sel_line = read_line[read_sel_way];
-    if (change_q.valid && change_q.set == read_set && change_q.way[WAY_W-1:0] == read_sel_way) begin
-      if (change_q.install) begin
-        read_sel_line = change_q.data;
-      end else begin
-        read_sel_line = patch_line(read_line[read_sel_way], change_q);
+    if (forward_hit[read_sel_way]) begin
+      read_sel_line = queue_line[forward_index[read_sel_way]].data;
+      for (int slot = 0; slot < GX_ENTRIES_PER_TLINE; slot++) begin
+        read_sel_line[slot].accessed = read_line[read_sel_way][slot].accessed;
       end
+    end
+    if (change_q.valid && change_q.set == read_set && change_q.way[WAY_W-1:0] == read_sel_way) begin
+      read_sel_line = change_q.data;
     end
     patch_state(read_tline, read_op.kind, change, read_state, read_sel_line, read_state_next,
                 read_line_next);
@@ -410,6 +458,7 @@ module gx_remap_lookup
       xlate_way <= '0;
       xlate_way_valid <= 1'b0;
       xlate_way_dirty <= 1'b0;
+      xlate_way_locked <= 1'b0;
       xlate_way_owner <= '0;
       xlate_way_tag <= '0;
       xlate_victim_found <= 1'b0;
@@ -426,6 +475,7 @@ module gx_remap_lookup
         xlate_way <= select_state_next.way;
         xlate_way_valid <= select_state_next.valid;
         xlate_way_dirty <= select_state_next.dirty;
+        xlate_way_locked <= select_state_next.locked;
         xlate_way_owner <= select_state_next.owner;
         xlate_way_tag <= select_state_next.tag;
         xlate_victim_found <= select_state_next.victim_found;
@@ -446,6 +496,8 @@ module gx_remap_lookup
 
   // Install hazards seen by the arbiter
   // A fill that only reports a failed fetch installs nothing.
+  assign address_install = address_valid && rop_is_install(address_op.kind) && !address_op.error;
+  assign address_install_set = address_set;
   assign read_install = read_stage_valid && rop_is_install(read_op.kind) && !read_op.error;
   assign read_install_set = read_set;
   assign select_install = select_stage_valid && rop_is_install(
@@ -471,9 +523,25 @@ module gx_remap_lookup
   assert property (@(posedge clk) disable iff (!rst_n)
     read_install && select_install |-> read_install_set != select_install_set);
 
+  a_install_apart_address :
+  assert property (@(posedge clk) disable iff (!rst_n) address_install |-> !(read_install
+      && read_install_set == address_install_set) && !(select_install
+      && select_install_set == address_install_set));
+
+  a_hold_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({address_valid, grant_hold}));
+
+  a_grant_held :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_hold.bubble |-> !grant_valid);
+
+  a_grant_room :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid && rop_writes_line(
+      grant_op.kind
+  ) |-> !grant_hold.no_room);
+
   a_stage_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {read_stage_valid, select_stage_valid, xlate_valid}
+      {address_valid, read_stage_valid, select_stage_valid, xlate_valid}
   ));
 `endif
 

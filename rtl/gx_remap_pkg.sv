@@ -90,6 +90,22 @@ package gx_remap_pkg;
     gx_tline_t data;
   } gx_rchg_t;
 
+  // Whole line and tag waiting in the write queue
+  typedef struct packed {
+    logic [GX_SET_W-1:0] set;
+    logic [GX_WAY_W-1:0] way;
+    logic [GX_TLINE_W-1:0] tline;
+    logic [GX_HOST_W-1:0] owner;
+    logic locked;
+    gx_tline_t data;
+  } gx_line_write_t;
+
+  // Grants held back for the write queue
+  typedef struct packed {
+    logic bubble;
+    logic no_room;
+  } gx_grant_hold_t;
+
   // Miss buffer and MSHR updates from the translation stage
   typedef struct packed {
     logic [GX_HOST_W-1:0] host;
@@ -145,6 +161,11 @@ package gx_remap_pkg;
 
   function automatic logic rop_is_install(gx_rop_kind_e kind);
     return kind inside {GX_ROP_FILL, GX_ROP_RELOCK};
+  endfunction
+
+  // Operation kinds that can write a whole line through the write queue
+  function automatic logic rop_writes_line(gx_rop_kind_e kind);
+    return kind inside {GX_ROP_INSTALL, GX_ROP_COMMIT, GX_ROP_ABORT, GX_ROP_FILL, GX_ROP_RELOCK};
   endfunction
 
   // Table line of a pool page

@@ -4,12 +4,13 @@ module gx_remap_store
   import gx_pkg::*;
   import gx_remap_pkg::*;
 #(
-    parameter gx_cfg_t CFG = GX_CFG_LARGE
+    parameter gx_cfg_t CFG = GX_CFG_LARGE,
+    localparam int unsigned QUEUE_DEPTH = CFG.write_queue_depth
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Read of one set, data the next cycle
+    // Read of one set from the address stage, data the next cycle
     input logic read_enable,
     // verilator lint_off UNUSEDSIGNAL
     // Set numbers are as wide as the largest build.
@@ -25,7 +26,14 @@ module gx_remap_store
     output logic [CFG.ways-2:0] read_plru,
 
     // Change from the translation stage
+    // verilator lint_off UNUSEDSIGNAL
+    // The new line already holds the changed entry.
     input gx_rchg_t change,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Lines waiting for the RAM port, oldest first
+    output logic [QUEUE_DEPTH-1:0] queue_valid,
+    output gx_line_write_t [QUEUE_DEPTH-1:0] queue_line,
 
     // Drop every line
     input logic invalidate
@@ -47,13 +55,17 @@ module gx_remap_store
   } tag_entry_t;
 
   logic [SET_W-1:0] read_index;
-  logic [SET_W-1:0] write_index;
-  tag_entry_t tag_write_data;
-  gx_tline_t entry_write_data;
-  logic [SLOTS-1:0] access_write_data;
-  logic [SLOTS-1:0] entry_write_mask;
-  logic [SLOTS-1:0] access_write_mask;
+  logic [SET_W-1:0] change_index;
   logic [WAY_W-1:0] change_way;
+  logic line_write;
+  gx_line_write_t push_line;
+  logic queue_pop;
+  gx_line_write_t head;
+  logic [SET_W-1:0] head_index;
+  logic [WAY_W-1:0] head_way;
+  tag_entry_t head_tag;
+  logic [SLOTS-1:0] access_write_data;
+  logic [SLOTS-1:0] access_write_mask;
   logic [WAYS-2:0] touch_mask;
   logic [WAYS-2:0] touch_value;
 
@@ -71,33 +83,56 @@ module gx_remap_store
     $error("gx_remap_store: ways must be a power of two from 2 to 8");
   end
 
-  assign read_index  = read_set[SET_W-1:0];
-  assign write_index = change.set[SET_W-1:0];
-  assign change_way  = change.way[WAY_W-1:0];
+  assign read_index   = read_set[SET_W-1:0];
+  assign change_index = change.set[SET_W-1:0];
+  assign change_way   = change.way[WAY_W-1:0];
 
-  // Form the write data of every array
+  // Queue every line change but those of the access bits
+  assign line_write   = change.valid && (change.install || change.lock || change.entry_write);
+
   always_comb begin
-    tag_write_data.tag = TAG_W'(tline_tag(change.tline, SET_W, CFG.banks));
-    tag_write_data.owner = change.owner;
-    tag_write_data.locked = change.locked;
-    entry_write_data = change.install ? change.data : {SLOTS{change.entry}};
-    entry_write_mask = '0;
-    access_write_mask = '0;
+    push_line = '0;
+    push_line.set = change.set;
+    push_line.way = change.way;
+    push_line.tline = change.tline;
+    push_line.owner = change.owner;
+    push_line.locked = change.locked;
+    push_line.data = change.data;
+  end
+
+  gx_remap_write_queue #(
+      .DEPTH(QUEUE_DEPTH)
+  ) u_write_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(line_write),
+      .push_line(push_line),
+      .pop(queue_pop),
+      .line_valid(queue_valid),
+      .lines(queue_line)
+  );
+
+  // Write the head of the queue in a cycle without a read
+  assign queue_pop = queue_valid[0] && !read_enable;
+  assign head = queue_line[0];
+  assign head_index = head.set[SET_W-1:0];
+  assign head_way = head.way[WAY_W-1:0];
+  assign head_tag.tag = TAG_W'(tline_tag(head.tline, SET_W, CFG.banks));
+  assign head_tag.owner = head.owner;
+  assign head_tag.locked = head.locked;
+
+  // Access bits of the change
+  // The translation stage passes the whole new line, so a read that meets
+  // the write can take all 16 bits from it.
+  always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (change.install) begin
-        access_write_data[slot] = change.data[slot].accessed;
-      end else begin
-        access_write_data[slot] = change.entry.accessed && !change.access_clear;
-      end
+      access_write_data[slot] = change.data[slot].accessed;
     end
-    if (change.valid && change.install) begin
-      entry_write_mask  = '1;
+    access_write_mask = '0;
+    if (change.valid && (change.install || change.access_clear)) begin
       access_write_mask = '1;
-    end else if (change.valid && change.access_clear) begin
-      access_write_mask = '1;
-    end else if (change.valid) begin
-      entry_write_mask[change.slot]  = change.entry_write;
-      access_write_mask[change.slot] = change.access_write;
+    end else if (change.valid && change.access_write) begin
+      access_write_mask[change.slot] = 1'b1;
     end
   end
 
@@ -119,64 +154,85 @@ module gx_remap_store
 
   // Tag, entry and access bit RAMs, one of each per way
   for (genvar way = 0; way < WAYS; way++) begin : g_way
-    logic tag_write;
-    logic [SLOTS-1:0] entry_write;
+    logic line_enable;
+    logic [SET_W-1:0] line_address;
     logic [SLOTS-1:0] access_write;
+    logic access_meet;
+    logic access_forward;
+    logic [SLOTS-1:0] access_forward_bits;
     tag_entry_t tag_read;
     logic [LINE_W-1:0] entry_read;
     logic [SLOTS-1:0] access_read;
 
-    assign tag_write = change.valid && (change.install || change.lock) && change_way == WAY_W'(way);
-    assign entry_write = (change.valid && change_way == WAY_W'(way)) ? entry_write_mask : '0;
-    assign access_write = (change.valid && change_way == WAY_W'(way)) ? access_write_mask : '0;
+    assign line_enable  = read_enable || (queue_pop && head_way == WAY_W'(way));
+    assign line_address = read_enable ? read_index : head_index;
 
-    gx_ram_1r1w #(
+    gx_ram_1p #(
         .WIDTH(TAG_ENTRY_W),
-        .DEPTH(SETS),
-        .WRITE_EN_W(1)
+        .DEPTH(SETS)
     ) u_tag_ram (
         .clk(clk),
-        .read_enable(read_enable),
-        .read_address(read_index),
-        .read_data(tag_read),
-        .write_enable(tag_write),
-        .write_address(write_index),
-        .write_data(tag_write_data)
+        .enable(line_enable),
+        .write(!read_enable),
+        .address(line_address),
+        .write_data(head_tag),
+        .read_data(tag_read)
     );
 
-    gx_ram_1r1w #(
+    gx_ram_1p #(
         .WIDTH(LINE_W),
-        .DEPTH(SETS),
-        .WRITE_EN_W(SLOTS)
+        .DEPTH(SETS)
     ) u_entry_ram (
         .clk(clk),
-        .read_enable(read_enable),
-        .read_address(read_index),
-        .read_data(entry_read),
-        .write_enable(entry_write),
-        .write_address(write_index),
-        .write_data(entry_write_data)
+        .enable(line_enable),
+        .write(!read_enable),
+        .address(line_address),
+        .write_data(head.data),
+        .read_data(entry_read)
     );
 
+    // Skip the read of access bits that are written in the same cycle
+    // The two-port RAM must never read an address that it writes, so the
+    // bits of that way come from the change instead.
+    assign access_write = (change.valid && change_way == WAY_W'(way)) ? access_write_mask : '0;
+    assign access_meet  = read_enable && access_write != '0 && change_index == read_index;
+
+    // Each way's bits stay in flops, 4,096 bits below the wrapper's macro
+    // size, because the register files are 46 or 64 bits wide.
     gx_ram_1r1w #(
         .WIDTH(SLOTS),
         .DEPTH(SETS),
         .WRITE_EN_W(SLOTS)
     ) u_access_ram (
         .clk(clk),
-        .read_enable(read_enable),
+        .read_enable(read_enable && !access_meet),
         .read_address(read_index),
         .read_data(access_read),
         .write_enable(access_write),
-        .write_address(write_index),
+        .write_address(change_index),
         .write_data(access_write_data)
     );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        access_forward <= 1'b0;
+      end else if (read_enable) begin
+        access_forward <= access_meet;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (access_meet) begin
+        access_forward_bits <= access_write_data;
+      end
+    end
 
     // Merge the access bits into the entries
     always_comb begin
       read_line[way] = gx_tline_t'(entry_read);
       for (int slot = 0; slot < SLOTS; slot++) begin
-        read_line[way][slot].accessed = access_read[slot];
+        read_line[way][slot].accessed =
+            access_forward ? access_forward_bits[slot] : access_read[slot];
       end
     end
 
@@ -203,19 +259,19 @@ module gx_remap_store
       end
     end else if (change.valid) begin
       if (change.install) begin
-        valid_bits[write_index][change_way]  <= 1'b1;
-        dirty_bits[write_index][change_way]  <= change.dirty;
-        pinned_bits[write_index][change_way] <= change.pin;
+        valid_bits[change_index][change_way]  <= 1'b1;
+        dirty_bits[change_index][change_way]  <= change.dirty;
+        pinned_bits[change_index][change_way] <= change.pin;
       end else begin
         if (change.dirty) begin
-          dirty_bits[write_index][change_way] <= 1'b1;
+          dirty_bits[change_index][change_way] <= 1'b1;
         end
         if (change.unpin) begin
-          pinned_bits[write_index][change_way] <= 1'b0;
+          pinned_bits[change_index][change_way] <= 1'b0;
         end
       end
       if (change.touch) begin
-        plru_bits[write_index] <= (plru_bits[write_index] & ~touch_mask) | touch_value;
+        plru_bits[change_index] <= (plru_bits[change_index] & ~touch_mask) | touch_value;
       end
     end
   end
@@ -241,7 +297,7 @@ module gx_remap_store
 
   a_change_fields_known :
   assert property (@(posedge clk) disable iff (!rst_n) change.valid |-> !$isunknown(
-      {change.set, change.way, change.install, change.lock}
+      {change.set, change.way, change.install, change.lock, change.entry_write}
   ));
 
   a_install_alone :
@@ -254,6 +310,9 @@ module gx_remap_store
 
   a_read_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(read_enable));
+
+  a_line_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n) line_write |-> !$isunknown(change.data));
 `endif
 
 endmodule

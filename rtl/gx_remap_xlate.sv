@@ -26,6 +26,7 @@ module gx_remap_xlate
     input logic [GX_WAY_W-1:0] xlate_way,
     input logic xlate_way_valid,
     input logic xlate_way_dirty,
+    input logic xlate_way_locked,
     input logic [GX_HOST_W-1:0] xlate_way_owner,
     input logic [GX_TLINE_W-1:0] xlate_way_tag,
     input logic xlate_victim_found,
@@ -559,6 +560,27 @@ module gx_remap_xlate
       default: begin
       end
     endcase
+
+    // Pass the whole new line and its tag
+    // The entry and tag RAMs have no write mask, and younger operations take
+    // the line as it is.
+    if (!change.install) begin
+      change.data = xlate_line;
+      change.data[entry_slot].accessed = change.access_write ? change.entry.accessed
+          : xlate_line[entry_slot].accessed;
+      if (change.entry_write) begin
+        change.data[entry_slot].migrating = change.entry.migrating;
+        change.data[entry_slot].tier = change.entry.tier;
+        change.data[entry_slot].frame = change.entry.frame;
+      end
+      if (change.access_clear) begin
+        for (int slot = 0; slot < GX_ENTRIES_PER_TLINE; slot++) begin
+          change.data[slot].accessed = 1'b0;
+        end
+      end
+      change.owner  = xlate_way_owner;
+      change.locked = xlate_way_locked || change.lock;
+    end
   end
 
   // Far access of a host request

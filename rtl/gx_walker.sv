@@ -56,6 +56,8 @@ module gx_walker
     output logic [CFG.writebacks-1:0] buffer_error,
 
     // Relocks
+    input logic address_install,
+    input logic [GX_SET_W-1:0] address_install_set,
     input logic read_install,
     input logic [GX_SET_W-1:0] read_install_set,
     input logic select_install,
@@ -285,6 +287,7 @@ module gx_walker
   // Offer a relock when its set has no install in flight
   assign relock_set = tline_set(buffer_relock_tline, SET_W);
   assign relock_valid = buffer_relock_valid && buffer_available
+      && !(address_install && address_install_set == relock_set)
       && !(read_install && read_install_set == relock_set)
       && !(select_install && select_install_set == relock_set);
 

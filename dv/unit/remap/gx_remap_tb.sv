@@ -30,6 +30,9 @@ module gx_remap_tb #(
       xq_depth: 4,
       class_depth: 4,
       copy_buffers: 16,
+      copy_lines_near: 24,
+      copy_lines_far: 64,
+      write_queue_depth: 2,
       stack_top: 64,
       dfq_top: 32,
       pin_entries: 64,
@@ -329,6 +332,7 @@ module gx_remap_tb #(
   bit foreign_responses;
 
   // Stimulus knobs
+  int send_percent;
   int release_percent;
   int terr_ready_percent;
   bit release_stall;
@@ -359,7 +363,7 @@ module gx_remap_tb #(
           void'(send_queue[host].pop_front());
         end
         if (!(dreq_valid[host] && !dreq_ready[host])) begin
-          if (send_queue[host].size() != 0 && ($urandom % 100) < 85) begin
+          if (send_queue[host].size() != 0 && ($urandom % 100) < send_percent) begin
             send_t item;
             item = send_queue[host][0];
             dreq_valid[host] <= 1'b1;
@@ -1544,6 +1548,65 @@ module gx_remap_tb #(
     end
   end
 
+  // Coverage of the write queue
+  localparam int QUEUE_DEPTH = CFG.write_queue_depth;
+  int cover_queue_to_read;
+  int cover_queue_to_select;
+  int cover_write_to_read;
+  int cover_fill_behind_fill;
+  int cover_commit_by_fill;
+  int cover_queue_full;
+  int cover_access_to_visit;
+  int queue_peak;
+  int bubble_count;
+  longint last_fill_grant[SETS];
+  longint last_commit_grant[SETS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int set = 0; set < SETS; set++) begin
+        last_fill_grant[set]   = -100;
+        last_commit_grant[set] = -100;
+      end
+    end else begin
+      int occupancy;
+      occupancy = $countones(dut.queue_valid);
+      queue_peak = (occupancy > queue_peak) ? occupancy : queue_peak;
+      cover_queue_full += int'(dut.grant_hold.no_room && dut.u_queue.host_request != '0);
+      bubble_count += int'(dut.grant_hold.bubble);
+      for (int index = 0; index < QUEUE_DEPTH; index++) begin
+        if (dut.queue_valid[index]) begin
+          cover_queue_to_read += int'(dut.u_lookup.read_stage_valid
+                                      && dut.queue_line[index].set == dut.u_lookup.read_set);
+          cover_queue_to_select += int'(dut.u_lookup.select_stage_valid
+                                        && dut.queue_line[index].set == dut.u_lookup.select_set);
+        end
+      end
+      if (dut.u_xlate.change.valid && (dut.u_xlate.change.install || dut.u_xlate.change.lock
+          || dut.u_xlate.change.entry_write)) begin
+        cover_write_to_read += int'(dut.u_lookup.read_stage_valid
+                                    && dut.u_lookup.read_set == dut.u_xlate.change.set);
+      end
+      cover_access_to_visit += int'(dut.u_xlate.change.valid && dut.u_xlate.change.access_write
+          && dut.u_lookup.address_valid
+          && dut.u_lookup.address_op.kind == gx_remap_pkg::GX_ROP_VISIT
+          && int'(dut.u_lookup.address_op.page) / 16 == int'(dut.u_xlate.change.tline));
+      if (dut.u_queue.grant_valid && !dut.u_queue.grant_op.error) begin
+        int set;
+        set = line_set(int'(dut.u_queue.grant_op.page) / 16);
+        if (dut.u_queue.grant_op.kind == gx_remap_pkg::GX_ROP_FILL) begin
+          cover_fill_behind_fill += int'(cycle - last_fill_grant[set] <= 5);
+          cover_commit_by_fill += int'(cycle - last_commit_grant[set] == 1);
+          last_fill_grant[set] = cycle;
+        end
+        if (dut.u_queue.grant_op.kind == gx_remap_pkg::GX_ROP_COMMIT) begin
+          cover_commit_by_fill += int'(cycle - last_fill_grant[set] == 1);
+          last_commit_grant[set] = cycle;
+        end
+      end
+    end
+  end
+
   task automatic report_coverage();
     $display("cover: %0d pairs, %0d held, %0d through the token bypass, %0d replays, %0d joins",
              cover_pair, cover_held, cover_token_bypass, cover_replay, cover_join);
@@ -1569,10 +1632,23 @@ module gx_remap_tb #(
           "line changes forwarded between visits and requests covered");
     check(touch_count > 0 && touch_pair_source > 0 && touch_pair_dest > 0,
           "touches of plain and mirrored requests covered");
+    $display("cover: queued lines met %0d lookups in the read stage, %0d in the way-select stage",
+             cover_queue_to_read, cover_queue_to_select);
+    $display("cover: %0d line writes beside a lookup of their set, %0d fills behind a fill",
+             cover_write_to_read, cover_fill_behind_fill);
+    $display("cover: %0d commits and fills adjacent, queue peak %0d of %0d lines",
+             cover_commit_by_fill, queue_peak, QUEUE_DEPTH);
+    $display("cover: %0d write bubbles, %0d cycles without room while hosts wait", bubble_count,
+             cover_queue_full);
+    check(cover_queue_to_read > 0 && cover_queue_to_select > 0 && cover_write_to_read > 0,
+          "queued and same-cycle line writes forwarded to lookups covered");
+    check(cover_fill_behind_fill > 0 && cover_commit_by_fill > 0,
+          "fills behind fills and commits beside fills covered");
   endtask
 
   // Directed tests
   `include "gx_remap_tests.svh"
+  `include "gx_remap_queue_tests.svh"
 
   // Sequence of the run
   initial begin
@@ -1583,6 +1659,7 @@ module gx_remap_tb #(
     regs = '0;
     init_start = 1'b0;
     epoch_current = '0;
+    send_percent = 85;
     release_percent = 50;
     terr_ready_percent = 70;
     read_latency_max = 30;
@@ -1634,6 +1711,15 @@ module gx_remap_tb #(
       test_replacement_rules();
       test_response_at_fetch();
       test_migration_share();
+    end
+    test_queue_lookups();
+    test_fills_one_set();
+    test_commit_beside_fill();
+    test_queue_under_hits();
+    test_visit_behind_read();
+    if (!LARGE) begin
+      test_replays_pinned();
+      test_buffer_room();
     end
     random_traffic("random", LARGE ? 20000 : 30000, bank_lines, 20, 3, 0);
     test_reset_in_traffic();

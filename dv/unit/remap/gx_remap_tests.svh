@@ -97,7 +97,7 @@ task automatic test_first_cycle_after_reset();
   $display("[%0d] first cycle after reset: done", cycle);
 endtask
 
-// A hit takes five cycles from the bank queue write to the sub-queue write
+// A hit takes six cycles from the bank queue write to the sub-queue write
 task automatic test_hit_latency();
   int tag;
   int tline;
@@ -111,7 +111,7 @@ task automatic test_hit_latency();
   issue_tag(0, 1'b0, page, 2, tag);
   wait_idle("latency");
   latency = last_translate_cycle[0][tag] - outstanding[0][tag].accepted;
-  check(latency == 5, $sformatf("hit latency %0d cycles, expected 5", latency));
+  check(latency == 6, $sformatf("hit latency %0d cycles, expected 6", latency));
   hit_latency = int'(latency);
   $display("[%0d] hit latency: %0d cycles from bank queue write to sub-queue write", cycle,
            latency);

@@ -1,0 +1,514 @@
+// Directed tests of the remap bank write queue
+
+// Another unlocked line of the set of a line
+function automatic int set_neighbour(int tline, int skip = 0);
+  int found;
+  found = 0;
+  foreach (set_lines[line_set(tline)][index]) begin
+    int candidate;
+    candidate = set_lines[line_set(tline)][index];
+    if (candidate != tline && !locked_line[candidate]) begin
+      if (found == skip) begin
+        return candidate;
+      end
+      found++;
+    end
+  end
+  return -1;
+endfunction
+
+// Take migrations to the point where only their commits are left
+task automatic copy_until_commit(input int slot_list[$], input string label);
+  int waited;
+  waited = 0;
+  while (waited < 20000) begin
+    bit ready;
+    ready = 1;
+    foreach (slot_list[index]) begin
+      int slot;
+      slot = slot_list[index];
+      ready &= slots[slot].installed && slots[slot].tokens_sent == 64
+          && slots[slot].token_pending == 0;
+      for (int line = 0; line < 64; line++) begin
+        ready &= slots[slot].copied_at[line] < cycle;
+      end
+    end
+    if (ready) begin
+      return;
+    end
+    if (mop_queue.size() < 2) begin
+      advance_migrations(0);
+    end
+    @(posedge clk);
+    waited++;
+  end
+  check(0, $sformatf("%s: copies not done after %0d cycles", label, waited));
+  dump_state();
+  stop_on_hang();
+endtask
+
+// Line writes of one line queued right ahead of lookups of its set
+// Back-to-back installs and then back-to-back commits of pages of one table
+// line meet reads and writes of that line and of another line of its set in
+// the RAM-read and way-select stages. Each commit writes the whole line, so a
+// commit that missed an earlier one would undo it, and the reads that follow
+// check every committed page.
+task automatic test_queue_lookups();
+  int pages_per_line;
+  pages_per_line = (SLOTS < 4) ? SLOTS : 4;
+  for (int trial = 0; trial < 4; trial++) begin
+    int host;
+    int tline;
+    int other;
+    int slot_list[$];
+    int page_list[$];
+    host  = trial % HOSTS;
+    tline = fresh_line(host);
+    other = set_neighbour(tline);
+    check(other >= 0, "second line in the set");
+    issue(host, 1'b0, page_of(tline, 0), 0);
+    issue(line_owner(other), 1'b0, page_of(other, 0), 0);
+    wait_idle("queue lookups warm-up");
+    send_percent = 100;
+
+    // Installs back to back, each followed by lookups of the set
+    for (int index = 0; index < pages_per_line; index++) begin
+      int slot;
+      int page;
+      page = page_of(tline, 4 * index + trial);
+      start_migration(page, slot);
+      check(slot >= 0, "slot for an install");
+      if (slot >= 0) begin
+        slot_list.push_back(slot);
+        page_list.push_back(page);
+        slots[slot].hold_commit = 1;
+      end
+      wait_cycles((trial + index) % 3);
+      issue(host, index[0], page_of(tline, (4 * index + trial + 1) % 16), index);
+      issue(line_owner(other), 1'b0, page_of(other, index), index);
+    end
+    copy_until_commit(slot_list, "queue lookups");
+
+    // Commits back to back with lookups right behind each
+    foreach (slot_list[index]) begin
+      slots[slot_list[index]].hold_commit = 0;
+      send_mop(slot_list[index], GX_MOP_COMMIT, 0);
+    end
+    for (int step = 0; step < 16; step++) begin
+      issue(host, step[0], page_of(tline, step), step % 8);
+      if (step % 3 == 0) begin
+        issue(line_owner(other), 1'b0, page_of(other, step), 0);
+      end
+      wait_cycles(step % 2);
+    end
+    wait_idle("queue lookups", 8000);
+    foreach (slot_list[index]) begin
+      check(!slots[slot_list[index]].allocated, "commit done");
+    end
+
+    // Every committed page keeps its new entry
+    foreach (page_list[index]) begin
+      issue(host, 1'b0, page_list[index], 0);
+    end
+    wait_idle("queue lookups read back");
+    send_percent = 85;
+  end
+  $display("[%0d] queue lookups: %0d queued lines met the read stage, %0d the way-select stage",
+           cycle, cover_queue_to_read, cover_queue_to_select);
+endtask
+
+// Fills of one set right behind each other
+// The lines' table reads return together, so each fill is granted as soon as
+// the fill ahead of it has left the way-select stage, and it must choose its
+// victim from the line that the fill ahead has only queued.
+task automatic test_fills_one_set();
+  int fills_before;
+  int latency_saved;
+  int ready_saved;
+  fills_before  = cover_fill_behind_fill;
+  latency_saved = read_latency_max;
+  ready_saved   = memory_ready_percent;
+  read_latency_max = 0;
+  memory_ready_percent = 100;
+  send_percent = 100;
+  for (int trial = 0; trial < 6; trial++) begin
+    int set;
+    int lines[$];
+    set = (3 * trial + 1) % SETS;
+    foreach (set_lines[set][index]) begin
+      int tline;
+      tline = set_lines[set][index];
+      if (!locked_line[tline] && lines.size() < WAYS + 2) begin
+        lines.push_back(tline);
+      end
+    end
+    // Evict the set first where it holds fewer lines than ways
+    if (lines.size() <= WAYS) begin
+      int first;
+      first = lines[0];
+      lines.delete();
+      lines.push_back(first);
+      for (int skip = 0; set_neighbour(first, skip) >= 0 && lines.size() < WAYS; skip++) begin
+        lines.push_back(set_neighbour(first, skip));
+      end
+      for (int index = 0; index < 20; index++) begin
+        issue(line_owner(lines[index%lines.size()]), 1'b0,
+              page_of(lines[index%lines.size()], index % 16), 0);
+      end
+    end
+    foreach (lines[index]) begin
+      touched[lines[index]] = 1;
+      issue(line_owner(lines[index]), trial[0], page_of(lines[index], (trial + index) % 16), 0);
+    end
+    wait_idle("fills of one set");
+  end
+  read_latency_max = latency_saved;
+  memory_ready_percent = ready_saved;
+  send_percent = 85;
+  check(cover_fill_behind_fill > fills_before, "fills of one set granted back to back");
+  $display("[%0d] fills of one set: %0d fills behind a fill of their set", cycle,
+           cover_fill_behind_fill - fills_before);
+endtask
+
+// A commit and a fill of one set in adjacent cycles
+// Misses on other lines of the set are sent a little before each commit, at
+// a spread of distances, so the commit is granted between fills of its set.
+task automatic test_commit_beside_fill();
+  int adjacent_before;
+  int latency_saved;
+  int ready_saved;
+  adjacent_before = cover_commit_by_fill;
+  latency_saved = read_latency_max;
+  ready_saved = memory_ready_percent;
+  for (int trial = 0; trial < 8; trial++) begin
+    int host;
+    int tline;
+    int page;
+    int slot;
+    int slot_list[$];
+    host  = (trial + 1) % HOSTS;
+    tline = fresh_line(host);
+    page  = page_of(tline, (5 * trial) % 16);
+    start_migration(page, slot);
+    check(slot >= 0, "slot for a commit");
+    if (slot < 0) begin
+      continue;
+    end
+    slots[slot].hold_commit = 1;
+    slot_list.push_back(slot);
+    copy_until_commit(slot_list, "commit beside fill");
+
+    // Evict the set's other lines, then miss on them and commit among the fills
+    read_latency_max = 0;
+    memory_ready_percent = 100;
+    send_percent = 100;
+    for (int skip = 0; skip < 4; skip++) begin
+      int other;
+      other = set_neighbour(tline, skip + WAYS * (trial % 2));
+      if (other < 0) begin
+        other = set_neighbour(tline, skip);
+      end
+      if (other >= 0) begin
+        touched[other] = 1;
+        issue(line_owner(other), 1'b0, page_of(other, trial % 16), 0);
+        wait_cycles(1);
+      end
+    end
+    wait_cycles(4 + trial);
+    slots[slot].hold_commit = 0;
+    send_mop(slot, GX_MOP_COMMIT, 0);
+    issue(host, 1'b1, page, trial);
+    wait_idle("commit beside fill", 8000);
+    check(!slots[slot].allocated, "commit beside fill done");
+    issue(host, 1'b0, page, 0);
+    wait_idle("committed page read back");
+    read_latency_max = latency_saved;
+    memory_ready_percent = ready_saved;
+    send_percent = 85;
+  end
+  $display("[%0d] commit beside fill: %0d commits granted next to a fill of their set", cycle,
+           cover_commit_by_fill - adjacent_before);
+endtask
+
+// Hits from every host alone, then with line writes that fill the queue
+// Alone, hits never hold the arbiter. With installs, aborts and fills in the
+// pipeline, the queue runs out of room while every host keeps sending hits,
+// and every request and operation still completes.
+task automatic test_queue_under_hits();
+  int warm[HOSTS][$];
+  int cold_lines[$];
+  int idle_grants;
+  int translated_before;
+  int full_before;
+  longint start;
+  for (int host = 0; host < HOSTS; host++) begin
+    for (int index = 0; index < 2; index++) begin
+      int tline;
+      tline = fresh_line(host);
+      warm[host].push_back(tline);
+      issue(host, 1'b0, page_of(tline, 0), 0);
+    end
+  end
+  wait_idle("hits warm-up");
+
+  // Hits alone: a grant in every cycle in which a host can be granted
+  send_percent = 100;
+  release_percent = 100;
+  idle_grants = 0;
+  translated_before = translated_count;
+  start = cycle;
+  for (int step = 0; step < 600; step++) begin
+    for (int host = 0; host < HOSTS; host++) begin
+      if (send_queue[host].size() < 3) begin
+        int tline;
+        tline = warm[host][step%2];
+        issue(host, step[1], page_of(tline, step % 16), step % 8);
+      end
+    end
+    @(posedge clk);
+    if (step > 20) begin
+      idle_grants += int'(dut.u_queue.host_request != '0 && !dut.u_queue.grant_valid);
+    end
+  end
+  wait_idle("hits alone");
+  check(idle_grants == 0, $sformatf("hits alone leave %0d cycles without a grant", idle_grants));
+  $display("[%0d] hits alone: %0d translations in %0d cycles", cycle,
+           translated_count - translated_before, cycle - start);
+
+  // Hits with installs, aborts and fills
+  // Misses of every host are answered together, so their fills are granted
+  // back to back.
+  full_before = cover_queue_full;
+  translated_before = translated_count;
+  start = cycle;
+  for (int step = 0; step < 3000; step++) begin
+    for (int host = 0; host < HOSTS; host++) begin
+      if (send_queue[host].size() < 3) begin
+        int tline;
+        tline = warm[host][step%2];
+        issue(host, step[2], page_of(tline, step % 16), step % 8);
+      end
+    end
+    if (step % 150 == 0) begin
+      for (int host = 0; host < HOSTS; host++) begin
+        int tline;
+        tline = fresh_line(host);
+        cold_lines.push_back(tline);
+        hold_read[tline] = 1;
+        issue(host, 1'b0, page_of(tline, step % 16), 0);
+      end
+    end
+    if (step % 150 == 60) begin
+      foreach (cold_lines[index]) begin
+        hold_read.delete(cold_lines[index]);
+      end
+      cold_lines.delete();
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slots[slot].allocated && slots[slot].installed) begin
+        slots[slot].abort_wanted = 1;
+      end
+    end
+    if (free_slot() >= 0 && mop_queue.size() < 3) begin
+      int tline;
+      int slot;
+      tline = warm[step%HOSTS][(step/HOSTS)%2];
+      start_migration(page_of(tline, 1 + step % 15), slot);
+    end
+    if (mop_queue.size() < 3) begin
+      advance_migrations(0);
+    end
+    @(posedge clk);
+  end
+  foreach (cold_lines[index]) begin
+    hold_read.delete(cold_lines[index]);
+  end
+  for (int step = 0; step < 20000; step++) begin
+    bit any;
+    any = 0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      any |= slots[slot].allocated;
+      if (slots[slot].allocated && slots[slot].installed) begin
+        slots[slot].abort_wanted = 1;
+      end
+    end
+    if (!any) begin
+      break;
+    end
+    if (mop_queue.size() < 3) begin
+      advance_migrations(0);
+    end
+    @(posedge clk);
+  end
+  wait_idle("hits with line writes");
+  send_percent = 85;
+  release_percent = 50;
+  check(cover_queue_full > full_before, "write queue out of room while hosts wait");
+  $display("[%0d] hits with line writes: %0d translations in %0d cycles, %0d cycles out of room",
+           cycle, translated_count - translated_before, cycle - start,
+           cover_queue_full - full_before);
+endtask
+
+// A fill never evicts a line whose MSHR still has replays pending
+// More lines than ways of one set, owned by several hosts, miss together with
+// several waiting requests each. Their table reads return in one burst, so a
+// fill of one host chooses its victim while the replays of another host's
+// fill still wait. A replay that missed would join its own MSHR and never
+// finish, and a line evicted before its replays would be read a second time.
+task automatic test_replays_pinned();
+  int set;
+  int lines[$];
+  int reads_before[$];
+  int owners[HOSTS];
+  int reads;
+  set = -1;
+  for (int candidate = 0; candidate < SETS && set < 0; candidate++) begin
+    if (locked_in_set(candidate) == 0 && set_lines[candidate].size() >= WAYS + 2) begin
+      set = candidate;
+    end
+  end
+  check(set >= 0, "set with more lines than ways");
+  if (set < 0) begin
+    return;
+  end
+  // Take at most two lines of a host, so that every request fits in the miss
+  // buffer and none arrives after its line's replays
+  for (int index = 0; index < set_lines[set].size() && lines.size() < WAYS + 2; index++) begin
+    int tline;
+    tline = set_lines[set][index];
+    if (owners[line_owner(tline)] < 2) begin
+      lines.push_back(tline);
+      owners[line_owner(tline)]++;
+    end
+  end
+  check(lines.size() == WAYS + 2, "lines of several hosts");
+
+  // Evict the lines first with the set's other lines
+  for (int round = 0; round < 2; round++) begin
+    foreach (set_lines[set][index]) begin
+      int other;
+      other = set_lines[set][index];
+      if (!(other inside {lines})) begin
+        issue(line_owner(other), 1'b0, page_of(other, 0), 0);
+      end
+    end
+    wait_idle("evict before pinned replays");
+  end
+
+  foreach (lines[index]) begin
+    touched[lines[index]] = 1;
+    hold_read[lines[index]] = 1;
+    reads_before.push_back(memory_reads.exists(lines[index]) ? memory_reads[lines[index]] : 0);
+  end
+  for (int round = 0; round < MISS_PER_HOST / 2; round++) begin
+    foreach (lines[index]) begin
+      issue(line_owner(lines[index]), round[0], page_of(lines[index], round + index), round);
+    end
+  end
+  wait_cycles(200);
+  foreach (lines[index]) begin
+    hold_read.delete(lines[index]);
+  end
+  wait_idle("pinned replays");
+  reads = 0;
+  foreach (lines[index]) begin
+    reads += memory_reads[lines[index]] - reads_before[index];
+  end
+  check(reads == lines.size(), $sformatf(
+        "each of %0d lines read once while its requests replay (%0d reads)", lines.size(), reads));
+  $display("[%0d] pinned replays: %0d lines of set %0d filled in one burst", cycle, lines.size(),
+           set);
+endtask
+
+// A fill waits for room in the write-back buffer
+// The lines cached in one set are made dirty, and then evicted by misses on
+// other lines of the set while their write responses are held, so the buffer
+// fills. The next fill must wait at the arbiter until a response frees an
+// entry, and every line lands in memory.
+task automatic test_buffer_room();
+  int set;
+  int dirty[$];
+  int others[$];
+  int host;
+  host = 2 % HOSTS;
+  set  = line_set(fresh_line(host));
+  foreach (set_lines[set][index]) begin
+    int tline;
+    tline = set_lines[set][index];
+    if (!locked_line[tline]) begin
+      if (dirty.size() < WAYS) begin
+        dirty.push_back(tline);
+      end else if (others.size() < CFG.writebacks + 2) begin
+        others.push_back(tline);
+      end
+    end
+  end
+
+  // Install and abort a page of each line, which leaves it cached and dirty
+  foreach (dirty[index]) begin
+    int slot;
+    touched[dirty[index]] = 1;
+    start_migration(page_of(dirty[index], 7), slot);
+    check(slot >= 0, "slot for a dirty line");
+    if (slot >= 0) begin
+      finish_migration(slot, 1);
+    end
+  end
+
+  // Evict them with their write responses held
+  foreach (dirty[index]) begin
+    extra_write_delay[dirty[index]] = 100000;
+  end
+  foreach (others[index]) begin
+    touched[others[index]] = 1;
+    issue(line_owner(others[index]), 1'b0, page_of(others[index], 0), 0);
+  end
+  wait_cycles(800);
+  check(dut.u_walker.u_buffer.valid == '1, "write-back buffer full of held write-backs");
+  check(outstanding_count() != 0, "misses wait while the write-back buffer is full");
+  foreach (dirty[index]) begin
+    release_write[dirty[index]] = 1;
+  end
+  wait_idle("write-back buffer drained", 8000);
+  foreach (dirty[index]) begin
+    release_write.delete(dirty[index]);
+    extra_write_delay.delete(dirty[index]);
+    check(memory[dirty[index]] === reference_line(dirty[index]), "evicted line in memory");
+  end
+  $display("[%0d] write-back buffer room: %0d dirty lines of set %0d held, %0d misses behind",
+           cycle, dirty.size(), set, others.size());
+endtask
+
+// A visit that reads the access bits as a host read of the line sets one
+// The read's translation stage writes the access bit in the cycle in which the
+// visit reads the bits of the line, at a spread of distances between the two.
+task automatic test_visit_behind_read();
+  int host;
+  int tline;
+  int near_pages[$];
+  int covered_before;
+  host  = 3 % HOSTS;
+  tline = fresh_line(host);
+  for (int slot = 1; slot < 16; slot += 5) begin
+    run_migration(page_of(tline, slot), 1);
+    near_pages.push_back(page_of(tline, slot));
+  end
+  covered_before = cover_access_to_visit;
+  send_percent = 100;
+  for (int trial = 0; trial < 32; trial++) begin
+    run_visit(tline);
+    issue(host, 1'b0, near_pages[trial%near_pages.size()], trial % 8);
+    fork
+      begin
+        wait_cycles(trial % 8);
+        run_visit(tline);
+      end
+    join
+    wait_idle("visit behind a read");
+  end
+  send_percent = 85;
+  check(cover_access_to_visit > covered_before,
+        "access bit written as a visit of the line reads the bits");
+  $display("[%0d] visit behind read: %0d visits read the bits as a read set one", cycle,
+           cover_access_to_visit - covered_before);
+endtask
