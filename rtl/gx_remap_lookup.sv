@@ -113,7 +113,7 @@ module gx_remap_lookup
   logic [GX_SET_W-1:0] read_set;
   logic [GX_TLINE_W-1:0] read_tag_of_op;
   // verilator lint_off UNUSEDSIGNAL
-  // The replacement tree is written bit by bit, so its update is not forwarded.
+  // Only the flop fields of the last change are used here.
   gx_rchg_t change_q;
   // verilator lint_on UNUSEDSIGNAL
   logic [WAYS-1:0] forward_hit;
@@ -295,9 +295,9 @@ module gx_remap_lookup
     end
   end
 
-  // Add the queued lines and the change that the RAM read missed
-  // The change of the previous cycle updated the flops and the access bits on
-  // the edge of this read, which returned the old state.
+  // Add the queued lines and the flop changes that the read missed
+  // The change of the previous cycle updated the flops on the edge of this
+  // read, which returned their old state. Its line is in the queue by now.
   always_comb begin
     meta_valid = read_valid;
     meta_dirty = read_dirty;
@@ -314,18 +314,12 @@ module gx_remap_lookup
     end
     if (change_q.valid && change_q.set == read_set) begin
       if (change_q.install) begin
-        meta_valid[change_q.way[WAY_W-1:0]] = 1'b1;
-        meta_dirty[change_q.way[WAY_W-1:0]] = change_q.dirty;
+        meta_valid[change_q.way[WAY_W-1:0]]  = 1'b1;
+        meta_dirty[change_q.way[WAY_W-1:0]]  = change_q.dirty;
         meta_pinned[change_q.way[WAY_W-1:0]] = change_q.pin;
-        meta_locked[change_q.way[WAY_W-1:0]] = change_q.locked;
-        meta_owner[change_q.way[WAY_W-1:0]] = change_q.owner;
-        meta_tag[change_q.way[WAY_W-1:0]] = tline_tag(change_q.tline, SET_W, CFG.banks);
       end else begin
         if (change_q.dirty) begin
           meta_dirty[change_q.way[WAY_W-1:0]] = 1'b1;
-        end
-        if (change_q.lock) begin
-          meta_locked[change_q.way[WAY_W-1:0]] = 1'b1;
         end
         if (change_q.unpin) begin
           meta_pinned[change_q.way[WAY_W-1:0]] = 1'b0;
@@ -394,9 +388,6 @@ module gx_remap_lookup
       for (int slot = 0; slot < GX_ENTRIES_PER_TLINE; slot++) begin
         read_sel_line[slot].accessed = read_line[read_sel_way][slot].accessed;
       end
-    end
-    if (change_q.valid && change_q.set == read_set && change_q.way[WAY_W-1:0] == read_sel_way) begin
-      read_sel_line = change_q.data;
     end
     patch_state(read_tline, read_op.kind, change, read_state, read_sel_line, read_state_next,
                 read_line_next);

@@ -371,8 +371,9 @@ task automatic test_replays_pinned();
   if (set < 0) begin
     return;
   end
-  // Take at most two lines of a host, so that every request fits in the miss
-  // buffer and none arrives after its line's replays
+  // Take at most two lines of a host and send reads only, so that every
+  // request fits in the miss buffer and the sub-queue credits and none arrives
+  // after its line's replays
   for (int index = 0; index < set_lines[set].size() && lines.size() < WAYS + 2; index++) begin
     int tline;
     tline = set_lines[set][index];
@@ -402,7 +403,7 @@ task automatic test_replays_pinned();
   end
   for (int round = 0; round < MISS_PER_HOST / 2; round++) begin
     foreach (lines[index]) begin
-      issue(line_owner(lines[index]), round[0], page_of(lines[index], round + index), round);
+      issue(line_owner(lines[index]), 1'b0, page_of(lines[index], round + index), round);
     end
   end
   wait_cycles(200);
@@ -511,4 +512,54 @@ task automatic test_visit_behind_read();
         "access bit written as a visit of the line reads the bits");
   $display("[%0d] visit behind read: %0d visits read the bits as a read set one", cycle,
            cover_access_to_visit - covered_before);
+endtask
+
+// Two queued writes of one way ahead of a lookup of the set
+// Commits of two pages of one line are granted back to back, and reads of
+// both pages, the second page first, follow at every distance up to 11
+// cycles. A read whose RAM read comes before both writes takes the newer
+// queued line, which holds both commits.
+task automatic test_two_writes_one_way();
+  int covered_before;
+  covered_before = cover_two_writes_one_way;
+  for (int trial = 0; trial < 12; trial++) begin
+    int host;
+    int tline;
+    int slot_list[$];
+    int page_list[$];
+    host  = trial % HOSTS;
+    tline = fresh_line(host);
+    issue(host, 1'b0, page_of(tline, 0), 0);
+    wait_idle("two writes warm-up");
+    for (int index = 0; index < 2; index++) begin
+      int slot;
+      int page;
+      page = page_of(tline, 1 + 7 * index + trial % 7);
+      start_migration(page, slot);
+      check(slot >= 0, "slot for a commit");
+      if (slot >= 0) begin
+        slots[slot].hold_commit = 1;
+        slot_list.push_back(slot);
+        page_list.push_back(page);
+      end
+    end
+    copy_until_commit(slot_list, "two writes of one way");
+    wait_idle("two writes copies");
+    send_percent = 100;
+    mop_percent  = 100;
+    foreach (slot_list[index]) begin
+      slots[slot_list[index]].hold_commit = 0;
+      send_mop(slot_list[index], GX_MOP_COMMIT, 0);
+    end
+    wait_cycles(trial);
+    for (int index = 0; index < 4; index++) begin
+      issue(host, 1'b0, page_list[(index+1)%page_list.size()], index);
+    end
+    wait_idle("two writes of one way");
+    send_percent = 85;
+    mop_percent  = 90;
+  end
+  check(cover_two_writes_one_way > covered_before, "two queued writes of one way met a lookup");
+  $display("[%0d] two writes of one way: %0d lookups met both", cycle,
+           cover_two_writes_one_way - covered_before);
 endtask

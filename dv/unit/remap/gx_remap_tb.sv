@@ -333,6 +333,7 @@ module gx_remap_tb #(
 
   // Stimulus knobs
   int send_percent;
+  int mop_percent;
   int release_percent;
   int terr_ready_percent;
   bit release_stall;
@@ -390,7 +391,7 @@ module gx_remap_tb #(
         void'(mop_queue.pop_front());
       end
       if (!(mop_valid && !mop_ready[host_of(mop.host)])) begin
-        if (mop_queue.size() != 0 && ($urandom % 100) < 90) begin
+        if (mop_queue.size() != 0 && ($urandom % 100) < mop_percent) begin
           mop_valid <= 1'b1;
           mop <= mop_queue[0];
         end else begin
@@ -1557,6 +1558,7 @@ module gx_remap_tb #(
   int cover_commit_by_fill;
   int cover_queue_full;
   int cover_access_to_visit;
+  int cover_two_writes_one_way;
   int queue_peak;
   int bubble_count;
   longint last_fill_grant[SETS];
@@ -1574,6 +1576,15 @@ module gx_remap_tb #(
       queue_peak = (occupancy > queue_peak) ? occupancy : queue_peak;
       cover_queue_full += int'(dut.grant_hold.no_room && dut.u_queue.host_request != '0);
       bubble_count += int'(dut.grant_hold.bubble);
+      for (int older = 0; older < QUEUE_DEPTH; older++) begin
+        for (int newer = older + 1; newer < QUEUE_DEPTH; newer++) begin
+          cover_two_writes_one_way += int'(dut.u_lookup.read_stage_valid
+              && dut.queue_valid[older] && dut.queue_valid[newer]
+              && dut.queue_line[older].set == dut.u_lookup.read_set
+              && dut.queue_line[newer].set == dut.u_lookup.read_set
+              && dut.queue_line[older].way == dut.queue_line[newer].way);
+        end
+      end
       for (int index = 0; index < QUEUE_DEPTH; index++) begin
         if (dut.queue_valid[index]) begin
           cover_queue_to_read += int'(dut.u_lookup.read_stage_valid
@@ -1640,6 +1651,7 @@ module gx_remap_tb #(
              cover_commit_by_fill, queue_peak, QUEUE_DEPTH);
     $display("cover: %0d write bubbles, %0d cycles without room while hosts wait", bubble_count,
              cover_queue_full);
+    $display("cover: %0d lookups met two queued writes of one way", cover_two_writes_one_way);
     check(cover_queue_to_read > 0 && cover_queue_to_select > 0 && cover_write_to_read > 0,
           "queued and same-cycle line writes forwarded to lookups covered");
     check(cover_fill_behind_fill > 0 && cover_commit_by_fill > 0,
@@ -1660,6 +1672,7 @@ module gx_remap_tb #(
     init_start = 1'b0;
     epoch_current = '0;
     send_percent = 85;
+    mop_percent = 90;
     release_percent = 50;
     terr_ready_percent = 70;
     read_latency_max = 30;
@@ -1717,6 +1730,7 @@ module gx_remap_tb #(
     test_commit_beside_fill();
     test_queue_under_hits();
     test_visit_behind_read();
+    test_two_writes_one_way();
     if (!LARGE) begin
       test_replays_pinned();
       test_buffer_room();
