@@ -422,62 +422,61 @@ task automatic test_replays_pinned();
 endtask
 
 // A fill waits for room in the write-back buffer
-// The lines cached in one set are made dirty, and then evicted by misses on
-// other lines of the set while their write responses are held, so the buffer
-// fills. The next fill must wait at the arbiter until a response frees an
-// entry, and every line lands in memory.
+// Lines are made dirty and then evicted, one after another, with their write
+// responses held, until the buffer is full. Every later fill must wait at
+// the arbiter until a response frees an entry, and every line lands in
+// memory.
 task automatic test_buffer_room();
-  int set;
-  int dirty[$];
-  int others[$];
+  int held[$];
   int host;
+  bit full;
   host = 2 % HOSTS;
-  set  = line_set(fresh_line(host));
-  foreach (set_lines[set][index]) begin
+  full = 0;
+  for (int step = 0; step < 3 * CFG.writebacks && !full; step++) begin
     int tline;
-    tline = set_lines[set][index];
-    if (!locked_line[tline]) begin
-      if (dirty.size() < WAYS) begin
-        dirty.push_back(tline);
-      end else if (others.size() < CFG.writebacks + 2) begin
-        others.push_back(tline);
+    int slot;
+    int writes_before;
+    int waited;
+    tline = fresh_line(host);
+    start_migration(page_of(tline, 7), slot);
+    check(slot >= 0, "slot for a dirty line");
+    if (slot < 0) begin
+      break;
+    end
+    finish_migration(slot, 1);
+    extra_write_delay[tline] = 100000;
+    held.push_back(tline);
+    writes_before = memory_writes.exists(tline) ? memory_writes[tline] : 0;
+    foreach (set_lines[line_set(tline)][index]) begin
+      int other;
+      other = set_lines[line_set(tline)][index];
+      if (other != tline && index < WAYS + 3) begin
+        issue(line_owner(other), 1'b0, page_of(other, step % 16), 0);
       end
     end
-  end
-
-  // Install and abort a page of each line, which leaves it cached and dirty
-  foreach (dirty[index]) begin
-    int slot;
-    touched[dirty[index]] = 1;
-    start_migration(page_of(dirty[index], 7), slot);
-    check(slot >= 0, "slot for a dirty line");
-    if (slot >= 0) begin
-      finish_migration(slot, 1);
+    waited = 0;
+    while ((memory_writes.exists(tline) ? memory_writes[tline] : 0) == writes_before
+           && dut.u_walker.u_buffer.valid != '1 && waited < 4000) begin
+      @(posedge clk);
+      waited++;
     end
+    wait_cycles(100);
+    full = (dut.u_walker.u_buffer.valid == '1);
   end
-
-  // Evict them with their write responses held
-  foreach (dirty[index]) begin
-    extra_write_delay[dirty[index]] = 100000;
-  end
-  foreach (others[index]) begin
-    touched[others[index]] = 1;
-    issue(line_owner(others[index]), 1'b0, page_of(others[index], 0), 0);
-  end
-  wait_cycles(800);
-  check(dut.u_walker.u_buffer.valid == '1, "write-back buffer full of held write-backs");
+  check(full, "write-back buffer full of held write-backs");
+  wait_cycles(300);
   check(outstanding_count() != 0, "misses wait while the write-back buffer is full");
-  foreach (dirty[index]) begin
-    release_write[dirty[index]] = 1;
+  foreach (held[index]) begin
+    release_write[held[index]] = 1;
   end
   wait_idle("write-back buffer drained", 8000);
-  foreach (dirty[index]) begin
-    release_write.delete(dirty[index]);
-    extra_write_delay.delete(dirty[index]);
-    check(memory[dirty[index]] === reference_line(dirty[index]), "evicted line in memory");
+  foreach (held[index]) begin
+    release_write.delete(held[index]);
+    extra_write_delay.delete(held[index]);
+    check(memory[held[index]] === reference_line(held[index]), "held line in memory");
   end
-  $display("[%0d] write-back buffer room: %0d dirty lines of set %0d held, %0d misses behind",
-           cycle, dirty.size(), set, others.size());
+  $display("[%0d] write-back buffer room: %0d write-backs held, fills waited for room", cycle,
+           held.size());
 endtask
 
 // A visit that reads the access bits as a host read of the line sets one
