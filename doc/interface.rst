@@ -363,7 +363,9 @@ An AXI response with ``SLVERR`` or ``DECERR`` is an error.
      - The line stays in the cache, locked, and is never evicted again. A
        ``TABLE_WRITE`` fault is logged, the fatal status and its interrupt
        cause are set, no new migration starts, running migrations finish or
-       abort, and host traffic continues
+       abort, and host traffic continues. Once every way of a remap cache set
+       holds a locked line, a miss in that set is answered as a failed table
+       read of its line
    * - A free-list or deferred-free line
      - A ``LIST`` fault is logged, the fatal status and its interrupt cause are
        set, no new migration starts, running migrations finish or abort, and
@@ -741,7 +743,8 @@ full are counted in its overflow count.
      - AXI address
    * - 5
      - ``TABLE_READ``
-     - A table read gets an AXI error
+     - A table read gets an AXI error, or a miss finds every way of its set
+       locked
      - AXI address
    * - 6
      - ``TABLE_WRITE``

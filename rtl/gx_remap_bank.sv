@@ -130,6 +130,10 @@ module gx_remap_bank
   logic [GX_HOST_W-1:0] xlate_way_owner;
   logic [GX_TLINE_W-1:0] xlate_way_tag;
   logic xlate_victim_found;
+  logic xlate_set_locked;
+  logic locked_fault_valid;
+  logic [GX_TLINE_W-1:0] locked_fault_tline;
+  logic [GX_HOST_W-1:0] locked_fault_host;
   gx_entry_t xlate_entry;
   gx_tline_t xlate_line;
   logic [MSHRS-1:0] xlate_mshr_match;
@@ -275,6 +279,7 @@ module gx_remap_bank
       .xlate_way_owner(xlate_way_owner),
       .xlate_way_tag(xlate_way_tag),
       .xlate_victim_found(xlate_victim_found),
+      .xlate_set_locked(xlate_set_locked),
       .xlate_entry(xlate_entry),
       .xlate_line(xlate_line),
       .xlate_mshr_match(xlate_mshr_match),
@@ -301,6 +306,7 @@ module gx_remap_bank
       .xlate_way_owner(xlate_way_owner),
       .xlate_way_tag(xlate_way_tag),
       .xlate_victim_found(xlate_victim_found),
+      .xlate_set_locked(xlate_set_locked),
       .xlate_entry(xlate_entry),
       .xlate_line(xlate_line),
       .xlate_mshr_match(xlate_mshr_match),
@@ -327,6 +333,9 @@ module gx_remap_bank
       .relock_done(relock_done),
       .relock_bounce(relock_bounce),
       .relock_index(relock_index),
+      .locked_fault_valid(locked_fault_valid),
+      .locked_fault_tline(locked_fault_tline),
+      .locked_fault_host(locked_fault_host),
       .fetch_valid(fetch_valid),
       .fetch_mshr(fetch_mshr),
       .fetch_tline(fetch_tline),
@@ -449,6 +458,9 @@ module gx_remap_bank
       .creq(creq),
       .cres_valid(cres_valid),
       .cres(cres),
+      .locked_fault_valid(locked_fault_valid),
+      .locked_fault_tline(locked_fault_tline),
+      .locked_fault_host(locked_fault_host),
       .fault_valid(fault_valid),
       .fault(fault),
       .fatal_set(fatal_set),

@@ -66,6 +66,7 @@ module gx_remap_lookup
     output logic [GX_HOST_W-1:0] xlate_way_owner,
     output logic [GX_TLINE_W-1:0] xlate_way_tag,
     output logic xlate_victim_found,
+    output logic xlate_set_locked,
     output gx_entry_t xlate_entry,
     output gx_tline_t xlate_line,
     output logic [CFG.mshrs-1:0] xlate_mshr_match,
@@ -100,6 +101,7 @@ module gx_remap_lookup
     logic [GX_HOST_W-1:0] owner;
     logic [GX_TLINE_W-1:0] tag;
     logic victim_found;
+    logic set_locked;
   } way_state_t;
 
   gx_rop_t address_op;
@@ -382,6 +384,7 @@ module gx_remap_lookup
     read_state.owner = meta_owner[read_sel_way];
     read_state.tag = meta_tag[read_sel_way];
     read_state.victim_found = (free_ways != '0) || (candidates != '0);
+    read_state.set_locked = (meta_valid & meta_locked) == '1;
     read_sel_line = read_line[read_sel_way];
     if (forward_hit[read_sel_way]) begin
       read_sel_line = queue_line[forward_index[read_sel_way]].data;
@@ -453,6 +456,7 @@ module gx_remap_lookup
       xlate_way_owner <= '0;
       xlate_way_tag <= '0;
       xlate_victim_found <= 1'b0;
+      xlate_set_locked <= 1'b0;
       xlate_entry <= '0;
       xlate_mshr_match <= '0;
       xlate_same_line <= 1'b0;
@@ -470,6 +474,7 @@ module gx_remap_lookup
         xlate_way_owner <= select_state_next.owner;
         xlate_way_tag <= select_state_next.tag;
         xlate_victim_found <= select_state_next.victim_found;
+        xlate_set_locked <= select_state_next.set_locked;
         xlate_entry <= select_entry_next;
         xlate_mshr_match <= mshr_match_next;
         xlate_same_line <= xlate_valid && page_tline(xlate_op.page) == select_tline;

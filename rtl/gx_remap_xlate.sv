@@ -30,6 +30,7 @@ module gx_remap_xlate
     input logic [GX_HOST_W-1:0] xlate_way_owner,
     input logic [GX_TLINE_W-1:0] xlate_way_tag,
     input logic xlate_victim_found,
+    input logic xlate_set_locked,
     input gx_entry_t xlate_entry,
     input gx_tline_t xlate_line,
     input logic [CFG.mshrs-1:0] xlate_mshr_match,
@@ -62,6 +63,11 @@ module gx_remap_xlate
     output logic relock_done,
     output logic relock_bounce,
     output logic [GX_WB_W-1:0] relock_index,
+
+    // Fill that found every way of its set locked
+    output logic locked_fault_valid,
+    output logic [GX_TLINE_W-1:0] locked_fault_tline,
+    output logic [GX_HOST_W-1:0] locked_fault_host,
 
     // Table fetch of a new miss
     output logic fetch_valid,
@@ -165,6 +171,7 @@ module gx_remap_xlate
   endfunction
 
   gx_xlate_action_e action;
+  logic fill_locked;
   logic [GX_TLINE_W-1:0] tline;
   logic [GX_SET_W-1:0] set;
   logic [GX_SLOT_IN_TLINE_W-1:0] entry_slot;
@@ -274,7 +281,9 @@ module gx_remap_xlate
         end
         GX_ROP_TOKEN: action = GX_ACT_TOKEN;
         GX_ROP_FILL: begin
-          if (xlate_op.error) begin
+          // A set whose every way holds a locked line can never take the
+          // fill, so its waiting operations fail as on a failed table read.
+          if (xlate_op.error || fill_locked) begin
             action = GX_ACT_FILL_ERROR;
           end else if (xlate_victim_found) begin
             action = GX_ACT_INSTALL;
@@ -538,8 +547,9 @@ module gx_remap_xlate
       end
 
       GX_ACT_FILL_ERROR: begin
-        miss_cmd.fill_done  = 1'b1;
-        miss_cmd.fill_error = 1'b1;
+        miss_cmd.fill_done   = 1'b1;
+        miss_cmd.fill_error  = 1'b1;
+        buffer_release_valid = xlate_op.from_buffer;
       end
 
       GX_ACT_BOUNCE: begin
@@ -592,6 +602,24 @@ module gx_remap_xlate
     touch_next.host = xlate_op.host;
     touch_next.page = xlate_op.page;
     touch_next.far_chan = touch_chan - GX_CHAN_W'(NN);
+  end
+
+  assign fill_locked = xlate_op.kind == GX_ROP_FILL && !xlate_op.error && !xlate_victim_found
+      && xlate_set_locked;
+
+  // Report a fill that found its set locked
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_fault_valid <= 1'b0;
+      locked_fault_tline <= '0;
+      locked_fault_host  <= '0;
+    end else begin
+      locked_fault_valid <= xlate_valid && fill_locked;
+      if (xlate_valid && fill_locked) begin
+        locked_fault_tline <= tline;
+        locked_fault_host  <= xlate_op.host;
+      end
+    end
   end
 
   // Return the write-back credit that a fill or relock did not use

@@ -76,6 +76,11 @@ module gx_walker
     input logic [NN-1:0] cres_valid,
     input gx_cres_t [NN-1:0] cres,
 
+    // Fills that found every way of their set locked
+    input logic locked_fault_valid,
+    input logic [GX_TLINE_W-1:0] locked_fault_tline,
+    input logic [GX_HOST_W-1:0] locked_fault_host,
+
     // Errors
     output logic fault_valid,
     output gx_fault_t fault,
@@ -164,6 +169,11 @@ module gx_walker
   logic [NN-1:0] fault_pop;
   gx_fault_t [NN-1:0] fault_head;
   logic fault_turn;
+  gx_fault_t locked_fault;
+  logic locked_fault_ready;
+  logic locked_head_valid;
+  logic locked_pop;
+  gx_fault_t locked_head;
 
   // Channel and channel line address of a table line
   function automatic logic [GX_NEAR_W-1:0] table_chan(logic line_low);
@@ -479,7 +489,33 @@ module gx_walker
     );
   end
 
+  // Faults of fills whose set is locked, after those of the channels
   always_comb begin
+    locked_fault = '0;
+    locked_fault.code = GX_FAULT_TABLE_READ;
+    locked_fault.host = locked_fault_host;
+    locked_fault.info = {table_caddr(locked_fault_tline, regs.table_base), GX_LINE_OFFSET_W'(0)};
+  end
+
+  gx_fifo #(
+      .T(gx_fault_t),
+      .DEPTH(FAULT_DEPTH)
+  ) u_locked_fault_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(locked_fault_valid && locked_fault_ready),
+      .push_ready(locked_fault_ready),
+      .push_data(locked_fault),
+      .pop_valid(locked_head_valid),
+      .pop_ready(locked_pop),
+      .pop_data(locked_head),
+      // verilator lint_off PINCONNECTEMPTY
+      .count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  always_comb begin
+    locked_pop = 1'b0;
     fault_pop = '0;
     fault_valid = 1'b0;
     fault = '0;
@@ -496,6 +532,11 @@ module gx_walker
         fault = fault_head[chan];
         fault_pop[chan] = 1'b1;
       end
+    end
+    if (!fault_valid && locked_head_valid) begin
+      fault_valid = 1'b1;
+      fault = locked_head;
+      locked_pop = 1'b1;
     end
   end
 

@@ -479,38 +479,153 @@ task automatic test_buffer_room();
            held.size());
 endtask
 
-// A visit that reads the access bits as a host read of the line sets one
-// The read's translation stage writes the access bit in the cycle in which the
-// visit reads the bits of the line, at a spread of distances between the two.
+// Access bits written in the cycle in which a lookup of the set reads them
+// A host read of a near page and a visit of its line follow each other in
+// both orders at distances of 0 to 7 cycles, so the translation stage of one
+// writes the bits as the other reads them. Each visit's cold mask shows
+// whether it saw the read's bit, and whether the read set its bit again after
+// a visit cleared it.
 task automatic test_visit_behind_read();
   int host;
   int tline;
   int near_pages[$];
-  int covered_before;
+  int read_to_visit;
+  int visit_to_read;
   host  = 3 % HOSTS;
   tline = fresh_line(host);
   for (int slot = 1; slot < 16; slot += 5) begin
     run_migration(page_of(tline, slot), 1);
     near_pages.push_back(page_of(tline, slot));
   end
-  covered_before = cover_access_to_visit;
+  read_to_visit = cover_access_to_visit;
+  visit_to_read = cover_clear_to_read;
   send_percent = 100;
-  for (int trial = 0; trial < 32; trial++) begin
+  for (int trial = 0; trial < 48; trial++) begin
+    int page;
+    int gap;
+    page = near_pages[trial%near_pages.size()];
+    gap  = (trial / 2) % 8;
     run_visit(tline);
-    issue(host, 1'b0, near_pages[trial%near_pages.size()], trial % 8);
-    fork
-      begin
-        wait_cycles(trial % 8);
+    if (trial % 2 == 0) begin
+      issue(host, 1'b0, page, trial % 8);
+      wait_cycles(gap);
+      run_visit(tline);
+    end else begin
+      fork
         run_visit(tline);
-      end
-    join
-    wait_idle("visit behind a read");
+        begin
+          wait_cycles(gap);
+          issue(host, 1'b0, page, trial % 8);
+        end
+      join
+    end
+    wait_idle("visit beside a read");
+    run_visit(tline);
   end
   send_percent = 85;
-  check(cover_access_to_visit > covered_before,
-        "access bit written as a visit of the line reads the bits");
-  $display("[%0d] visit behind read: %0d visits read the bits as a read set one", cycle,
-           cover_access_to_visit - covered_before);
+  check(cover_access_to_visit > read_to_visit,
+        "access bit set by a read as a visit of the line reads the bits");
+  check(cover_clear_to_read > visit_to_read,
+        "access bits cleared by a visit as a read of the line reads them");
+  $display("[%0d] visit beside read: %0d visits met a read's write, %0d reads met a visit's clear",
+           cycle, cover_access_to_visit - read_to_visit, cover_clear_to_read - visit_to_read);
+endtask
+
+// One bubble for each queued line
+// Every host keeps the bank busy with hits while single installs, aborts and
+// back-to-back pairs of line writes pass. In the window around each, the
+// bank must miss a grant in exactly as many cycles as lines were queued.
+task automatic test_one_bubble();
+  int warm[HOSTS];
+  int idle_total;
+  int writes_total;
+  for (int host = 0; host < HOSTS; host++) begin
+    warm[host] = fresh_line(host);
+    issue(host, 1'b0, page_of(warm[host], 0), 0);
+  end
+  wait_idle("one bubble warm-up");
+  send_percent = 100;
+  release_percent = 100;
+  mop_percent = 100;
+  idle_total = 0;
+  writes_total = 0;
+  for (int trial = 0; trial < 6; trial++) begin
+    int slot;
+    int idle;
+    int writes;
+    int page;
+    page = page_of(warm[trial%HOSTS], 1 + trial);
+    idle = 0;
+    writes = 0;
+    start_migration(page, slot);
+    check(slot >= 0, "slot for an install");
+    for (int step = 0; step < 200; step++) begin
+      for (int host = 0; host < HOSTS; host++) begin
+        if (send_queue[host].size() < 3) begin
+          issue(host, 1'b0, page_of(warm[host], 8 + step % 8), step % 8);
+        end
+      end
+      if (slot >= 0 && slots[slot].installed && !slots[slot].abort_wanted) begin
+        slots[slot].abort_wanted = 1;
+      end
+      if (mop_queue.size() == 0) begin
+        advance_migrations(0);
+      end
+      @(posedge clk);
+      if (step > 10) begin
+        idle += int'(dut.u_queue.host_request != '0 && !dut.u_queue.grant_valid);
+        writes += int'(dut.u_xlate.change.valid && (dut.u_xlate.change.install
+                       || dut.u_xlate.change.lock || dut.u_xlate.change.entry_write));
+      end
+    end
+    finish_migration(slot, 1);
+    check(idle == writes && writes >= 1, $sformatf(
+          "%0d cycles without a grant for %0d queued lines", idle, writes));
+    idle_total += idle;
+    writes_total += writes;
+    wait_idle("one bubble");
+  end
+  send_percent = 85;
+  release_percent = 50;
+  mop_percent = 90;
+  $display("[%0d] one bubble: %0d queued lines, %0d cycles without a grant", cycle, writes_total,
+           idle_total);
+endtask
+
+// A line written by the RAM while the next lookup of it is in cycle 6
+// A fill of a line is followed by lookups of the same line from its owner at
+// distances of 1 to 6 cycles from the table read's return, so that the RAM
+// writes the filled line from the queue while a lookup that read the RAM
+// before the write is in cycle 6. Every lookup must hit the filled way, so
+// the line is never read from the table a second time.
+task automatic test_head_write_in_read_stage();
+  int covered_before;
+  covered_before = cover_head_to_read;
+  send_percent = 100;
+  for (int trial = 0; trial < 12; trial++) begin
+    int host;
+    int tline;
+    int reads_before;
+    host  = trial % HOSTS;
+    tline = fresh_line(host);
+    reads_before = memory_reads.exists(tline) ? memory_reads[tline] : 0;
+    hold_read[tline] = 1;
+    issue(host, 1'b0, page_of(tline, 0), 0);
+    wait_cycles(60);
+    hold_read.delete(tline);
+    wait_cycles(trial % 6);
+    for (int index = 0; index < 4; index++) begin
+      issue(host, index[0], page_of(tline, 1 + index), index);
+    end
+    wait_idle("head write beside a lookup");
+    check((memory_reads.exists(tline) ? memory_reads[tline] : 0) <= reads_before + 1, $sformatf(
+          "line read at most once around its fill (%0d reads)",
+          memory_reads[tline] - reads_before));
+  end
+  send_percent = 85;
+  check(cover_head_to_read > covered_before, "queued line written beside a lookup in cycle 6");
+  $display("[%0d] head write in the read stage: %0d lookups took the line being written", cycle,
+           cover_head_to_read - covered_before);
 endtask
 
 // Two queued writes of one way ahead of a lookup of the set
@@ -561,4 +676,55 @@ task automatic test_two_writes_one_way();
   check(cover_two_writes_one_way > covered_before, "two queued writes of one way met a lookup");
   $display("[%0d] two writes of one way: %0d lookups met both", cycle,
            cover_two_writes_one_way - covered_before);
+endtask
+
+// Misses in a set whose every way holds a locked line
+// The lines of one set are locked one by one with failed write-backs. A fill
+// of the set can then never install, so every request waiting on it gets an
+// error completion and a TABLE_READ fault is logged, and the bank goes on.
+task automatic test_locked_set_misses();
+  int set;
+  int lines[$];
+  int terr_before;
+  int faults_before;
+  set = -1;
+  for (int candidate = SETS - 1; candidate >= 0; candidate--) begin
+    if (set < 0 && locked_in_set(candidate) == 0 && set_lines[candidate].size() >= WAYS + 4) begin
+      set = candidate;
+    end
+  end
+  check(set >= 0, "set without locked lines");
+  if (set < 0) begin
+    return;
+  end
+  foreach (set_lines[set][index]) begin
+    lines.push_back(set_lines[set][index]);
+    touched[set_lines[set][index]] = 1;
+  end
+
+  // Lock the ways one by one
+  for (int way = 0; way < WAYS; way++) begin
+    run_migration(page_of(lines[way], 1), 1);
+    write_error_armed[lines[way]] = 1;
+    for (int index = WAYS; index < WAYS + 4; index++) begin
+      issue(line_owner(lines[index]), 1'b0, page_of(lines[index], way), 0);
+    end
+    wait_idle("lock a way");
+  end
+  check(locked_in_set(set) == WAYS && locked_sets != 0, "every way of the set locked");
+
+  // Misses of the set fail
+  terr_before = terr_count;
+  faults_before = fault_read_count;
+  for (int index = WAYS; index < WAYS + 3; index++) begin
+    issue(line_owner(lines[index]), 1'b0, page_of(lines[index], 9), 0);
+    issue(line_owner(lines[index]), 1'b1, page_of(lines[index], 10), 1);
+  end
+  wait_idle("misses in a locked set");
+  check(terr_count - terr_before == 6, $sformatf(
+        "misses in a locked set complete with errors (%0d of 6)", terr_count - terr_before));
+  check(fault_read_count - faults_before >= 1, $sformatf(
+        "table read faults for the failed fills (%0d)", fault_read_count - faults_before));
+  $display("[%0d] locked set misses: set %0d, %0d error completions, %0d faults", cycle, set,
+           terr_count - terr_before, fault_read_count - faults_before);
 endtask

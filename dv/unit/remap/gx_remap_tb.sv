@@ -185,6 +185,18 @@ module gx_remap_tb #(
     return {1'b0, 1'b0, 1'b1, 29'(page)};
   endfunction
 
+  // A set whose every way holds a locked line, where misses fail
+  function automatic bit locked_set_of(int tline);
+    int count;
+    count = 0;
+    for (int other = 0; other < TLINES; other++) begin
+      if (line_bank(other) == BANK && line_set(other) == line_set(tline) && locked_line[other]) begin
+        count++;
+      end
+    end
+    return count >= WAYS;
+  endfunction
+
   // Channel and channel line address of a frame line
   function automatic void frame_place(input logic far, input int frame, input int line,
                                       output int chan, output longint caddr);
@@ -200,6 +212,7 @@ module gx_remap_tb #(
   // Reference state
   gx_entry_t ref_table[POOL_PAGES];
   bit locked_line[TLINES];
+  int locked_sets;
 
   // Requests in flight, by host and tag
   typedef struct {
@@ -675,7 +688,8 @@ module gx_remap_tb #(
       end
       GX_MEV_FETCH_ERROR: begin
         check(slots[slot].op_pending, "fetch error without an operation");
-        check(read_errors_fired.exists(slots[slot].page / 16), "fetch error without a read error");
+        check(read_errors_fired.exists(slots[slot].page / 16) || locked_set_of(slots[slot].page / 16),
+              "fetch error without a read error or a locked set");
         slots[slot].op_pending = 0;
         mev_fetch_errors++;
       end
@@ -700,7 +714,8 @@ module gx_remap_tb #(
           visit_line
           ));
     if (scan_done.error) begin
-      check(read_errors_fired.exists(visit_line), "visit error without a table read error");
+      check(read_errors_fired.exists(visit_line) || locked_set_of(visit_line),
+            "visit error without a table read error or a locked set");
       check(scan_done.cold == '0, "failed visit reports no cold entry");
       visit_errors++;
     end else begin
@@ -805,8 +820,9 @@ module gx_remap_tb #(
           if (!tag_accepted[index][error_tag]) begin
             check(0, "error completion of a request that is not outstanding");
           end else begin
-            check(read_errors_fired.exists(outstanding[index][error_tag].page / 16),
-                  "error completion without a table read error");
+            check(read_errors_fired.exists(outstanding[index][error_tag].page / 16)
+                      || locked_set_of(outstanding[index][error_tag].page / 16),
+                  "error completion without a table read error or a locked set");
             check((terr[index].op == GX_OP_WRITE) == outstanding[index][error_tag].write,
                   "error completion op");
             for (int position = 0; position < accepted_order[index].size(); position++) begin
@@ -827,7 +843,8 @@ module gx_remap_tb #(
         fault_hosts.push_back(int'(fault.host));
         if (fault.code == GX_FAULT_TABLE_READ) begin
           fault_read_count++;
-          check(read_errors_fired.size() != 0, "table read fault without a read error");
+          check(read_errors_fired.size() != 0 || locked_sets != 0,
+                "table read fault without a read error or a locked set");
         end else if (fault.code == GX_FAULT_TABLE_WRITE) begin
           fault_write_count++;
         end else begin
@@ -960,6 +977,7 @@ module gx_remap_tb #(
               write_error_armed[request.tline] = 0;
               write_errors_fired++;
               locked_line[request.tline] = 1;
+              locked_sets += int'(locked_set_of(request.tline));
               response.status = GX_CRES_ERROR;
             end else begin
               memory[request.tline] = request.data;
@@ -1299,6 +1317,7 @@ module gx_remap_tb #(
     for (int tline = 0; tline < TLINES; tline++) begin
       locked_line[tline] = 0;
     end
+    locked_sets = 0;
     read_error_armed.delete();
     write_error_armed.delete();
     extra_read_delay.delete();
@@ -1559,6 +1578,8 @@ module gx_remap_tb #(
   int cover_queue_full;
   int cover_access_to_visit;
   int cover_two_writes_one_way;
+  int cover_clear_to_read;
+  int cover_head_to_read;
   int queue_peak;
   int bubble_count;
   longint last_fill_grant[SETS];
@@ -1598,6 +1619,12 @@ module gx_remap_tb #(
         cover_write_to_read += int'(dut.u_lookup.read_stage_valid
                                     && dut.u_lookup.read_set == dut.u_xlate.change.set);
       end
+      cover_clear_to_read += int'(dut.u_xlate.change.valid && dut.u_xlate.change.access_clear
+          && dut.u_lookup.address_valid
+          && dut.u_lookup.address_op.kind inside {gx_remap_pkg::GX_ROP_READ, gx_remap_pkg::GX_ROP_WRITE}
+          && int'(dut.u_lookup.address_op.page) / 16 == int'(dut.u_xlate.change.tline));
+      cover_head_to_read += int'(dut.queue_valid[0] && !dut.u_lookup.address_valid
+          && dut.u_lookup.read_stage_valid && dut.queue_line[0].set == dut.u_lookup.read_set);
       cover_access_to_visit += int'(dut.u_xlate.change.valid && dut.u_xlate.change.access_write
           && dut.u_lookup.address_valid
           && dut.u_lookup.address_op.kind == gx_remap_pkg::GX_ROP_VISIT
@@ -1656,6 +1683,7 @@ module gx_remap_tb #(
           "queued and same-cycle line writes forwarded to lookups covered");
     check(cover_fill_behind_fill > 0 && cover_commit_by_fill > 0,
           "fills behind fills and commits beside fills covered");
+    check(queue_peak <= 2, $sformatf("write queue never above two lines (peak %0d)", queue_peak));
   endtask
 
   // Directed tests
@@ -1730,10 +1758,13 @@ module gx_remap_tb #(
     test_commit_beside_fill();
     test_queue_under_hits();
     test_visit_behind_read();
+    test_one_bubble();
+    test_head_write_in_read_stage();
     test_two_writes_one_way();
     if (!LARGE) begin
       test_replays_pinned();
       test_buffer_room();
+      test_locked_set_misses();
     end
     random_traffic("random", LARGE ? 20000 : 30000, bank_lines, 20, 3, 0);
     test_reset_in_traffic();
