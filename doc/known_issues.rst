@@ -51,11 +51,11 @@ data corruption or hang.
        the policy engine's cap decisions. Registering those brought the policy
        engine off the list, and the build then missed by 293 ps, with the
        latest path from the valid bits of a bank's write-back buffer to its
-       accessed-bit registers, through the bank arbitration of cycle 4.
-       Closing it needs the RAM read address registered, one cycle more in
-       the bank, with the hazard checks of the walker and MSHRs extended to
-       cover that stage. Nothing is placed or routed, hold is not timed, and
-       ``make pnr`` is not built.
+       accessed-bit registers, through the bank arbitration of cycle 4. The
+       bank now registers the granted operation before the RAM address, one
+       cycle more on the hit path, but ``make synth`` has not been run since.
+       Nothing is placed or routed, hold is not timed, and ``make pnr`` is not
+       built.
    * - Size of the large build
      - Observation
      - 2.76 million cells, 0.70 million of them registers, 643,000 um2 of
@@ -64,7 +64,8 @@ data corruption or hang.
        read ports, and the 32 accessed-bit arrays in flops take most of the
        gates. The mapped RAM wrapper also adds three registers of the RAM's
        width to every macro instance to keep old data on a read in the cycle
-       of a write and to hold its output.
+       of a write and to hold its output. These figures predate the move of
+       the remap tag and entry arrays to single-port SRAM macros.
    * - Gaps of the formal proofs
      - Limitation
      - The read after a commit (migration engine) and the one response per
@@ -117,11 +118,6 @@ data corruption or hang.
      - M17 (``rtl/gx_chan_pool.sv``) is killed only by the slow-egress phase of
        ``gx_chan_tb``, and only with the random draws that phase sees at the
        test's seed. Reordering the phases of that test can let it survive.
-   * - A set whose every way holds a locked line
-     - Limitation
-     - Further misses to that set wait forever. It takes as many failed table
-       write-backs in one set as there are ways, after the fatal status is
-       already set.
    * - Faults of the table walker when both near channels fail at once
      - Limitation
      - The walker keeps two pending faults per near channel and drops further
@@ -135,9 +131,3 @@ data corruption or hang.
        cycle after its R beat. No test holds such a completion waiting (the
        egress lowers its ready only after a take), so only an assertion that a
        waiting completion stays stable protects that case.
-   * - Directed tests of two pipeline model counterexamples
-     - Test gap
-     - The RTL masks ways with replays pending out of the victim choice and
-       reserves write-back buffer room for every fill in the pipeline, but no
-       directed test replays the model's counterexample traces, and no check
-       shows that the unit tests reach those cases.

@@ -245,6 +245,21 @@ per bit, so the translation stage sets or clears a bit without writing the
 entry and without a bubble. The valid, dirty, pin and replacement bits are
 kept in flops.
 
+A queued line stops holding the arbiter in the cycle in which it is written,
+so a lone write costs one bubble, and the queue never holds more than two
+lines. Room is counted for every fill, relock, install, commit and abort from
+its grant until it leaves the translation stage, whether or not it writes,
+and a line written in the same cycle counts as gone. Cycle 7 applies only the
+translation stage's change of its own cycle, because the only line that
+enters the queue while an operation is in cycle 6 is the change that cycle 6
+has already applied. When the translation stage writes the accessed bits of a
+way and set that cycle 5 reads, the read of that way is skipped and the 16
+bits of the translation stage's new line are taken instead. The accessed bits
+of a way (256 by 16) stay in flops, because the PDK's register files are 46
+and 64 bits wide. The victim of a fill or relock is picked in cycle 6 with the
+tag compare, and a fill or relock waits while a fill or relock of its set is
+in cycle 5, 6 or 7.
+
 The cycle model of the bank pipeline found two more rules, which the RTL
 follows. A way whose line has an MSHR with replays pending is never chosen as a
 victim, because a replay that misses would join its own MSHR and wait forever.

@@ -487,6 +487,57 @@ the test requires at least 3.92, which allows a bank queue to run empty in 2% of
 the cycles. It also requires that no class transfer appears in the window,
 which shows that every request hit.
 
+Remap bank write queue
+~~~~~~~~~~~~~~~~~~~~~~
+
+The remap bank's unit testbench (``gx_remap_tb`` on a stress configuration
+with a write queue of two lines, ``gx_remap_large_tb`` and
+``gx_remap_large_macro_tb`` on the large one) checks every translation, event,
+visit result and table write-back against its own reference of the table.
+These directed cases aim at the write queue and the added RAM address stage.
+Each also requires that its cover count inside the bank was reached.
+
+.. list-table:: Write queue cases
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - What it does
+   * - Queued writes ahead of lookups
+     - Back-to-back installs, then back-to-back commits, of four pages of one
+       line, with reads and writes of that line and of another line of its set
+       right behind, so queued lines meet lookups in cycles 6 and 7. The
+       committed pages are read back.
+   * - Fills of one set
+     - More lines than ways of one set miss with table reads answered at once,
+       so each fill is granted right after the fill ahead of it.
+   * - Commit beside a fill
+     - Misses on a set's lines sent at a spread of distances before a commit
+       of a page of that set, until a commit and a fill are granted in
+       adjacent cycles.
+   * - Hits with the queue out of room
+     - Hits from every host alone, with a grant in every cycle in which a host
+       can be granted, then with installs, aborts and bursts of fills from
+       every host until the queue has no room while hosts wait.
+   * - Visit behind a read
+     - A read of a near page and a visit of its line at distances of 0 to 7
+       cycles, until the read's access bit is written in the cycle in which
+       the visit reads the bits.
+   * - Two writes of one way
+     - Commits of two pages of one line back to back and reads of both pages
+       at every distance up to 11 cycles, until a lookup meets both queued
+       writes.
+   * - Replays pinned (stress only)
+     - Six lines of one set and several hosts miss together, and each line
+       must be read from memory once.
+   * - Write-back buffer room (stress only)
+     - Write-backs are held until the buffer is full, misses must wait, and
+       every held line must land in memory.
+   * - Misses in a locked set (stress only)
+     - Every way of one set is locked by failed write-backs, and six requests
+       that miss in the set must complete with errors and log ``TABLE_READ``
+       faults.
+
 Cover points
 ------------
 
