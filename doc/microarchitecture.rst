@@ -255,8 +255,8 @@ enters the queue while an operation is in cycle 6 is the change that cycle 6
 has already applied. When the translation stage writes the accessed bits of a
 way and set that cycle 5 reads, the read of that way is skipped and the 16
 bits of the translation stage's new line are taken instead. The accessed bits
-of a way (256 by 16) stay in flops, because the PDK's register files are 46
-and 64 bits wide. The victim of a fill or relock is picked in cycle 6 with the
+of a way (256 by 16 in the large build) stay in flops, because the PDK's
+register files are 46 and 64 bits wide. The victim of a fill or relock is picked in cycle 6 with the
 tag compare, and a fill or relock waits while a fill or relock of its set is
 in cycle 5, 6 or 7.
 

@@ -197,8 +197,8 @@ module gx_remap_store
     assign access_write = (change.valid && change_way == WAY_W'(way)) ? access_write_mask : '0;
     assign access_meet  = read_enable && access_write != '0 && change_index == read_index;
 
-    // Each way's bits stay in flops, 4,096 bits below the wrapper's macro
-    // size, because the register files are 46 or 64 bits wide.
+    // Keep each way's bits in flops, 4,096 of them in the large build, as a
+    // 16-bit way would fill only a quarter of a 64-bit register file.
     gx_ram_1r1w #(
         .WIDTH(SLOTS),
         .DEPTH(SETS),
