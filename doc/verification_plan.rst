@@ -495,7 +495,8 @@ with a write queue of two lines, ``gx_remap_large_tb`` and
 ``gx_remap_large_macro_tb`` on the large one) checks every translation, event,
 visit result and table write-back against its own reference of the table.
 These directed cases aim at the write queue and the added RAM address stage.
-Each also requires that its cover count inside the bank was reached.
+Each also requires that its cover count inside the bank was reached, and the
+run requires that the queue never held more than two lines.
 
 .. list-table:: Write queue cases
    :header-rows: 1
@@ -519,10 +520,17 @@ Each also requires that its cover count inside the bank was reached.
      - Hits from every host alone, with a grant in every cycle in which a host
        can be granted, then with installs, aborts and bursts of fills from
        every host until the queue has no room while hosts wait.
-   * - Visit behind a read
-     - A read of a near page and a visit of its line at distances of 0 to 7
-       cycles, until the read's access bit is written in the cycle in which
-       the visit reads the bits.
+   * - Visit beside a read
+     - A read of a near page and a visit of its line, in both orders, at
+       distances of 0 to 7 cycles, until one writes the access bits in the
+       cycle in which the other reads them.
+   * - One bubble per line
+     - Hits from every host while single installs and aborts pass, and
+       exactly one cycle without a grant for each queued line.
+   * - Line written beside cycle 6
+     - Lookups of a line at distances of 0 to 5 cycles after its table read
+       returns, until the RAM writes the filled line while a lookup that read
+       the RAM before it is in cycle 6. The line must not be read twice.
    * - Two writes of one way
      - Commits of two pages of one line back to back and reads of both pages
        at every distance up to 11 cycles, until a lookup meets both queued
@@ -530,6 +538,11 @@ Each also requires that its cover count inside the bank was reached.
    * - Replays pinned (stress only)
      - Six lines of one set and several hosts miss together, and each line
        must be read from memory once.
+   * - Fill beside an access (stress only)
+     - A read of a near page of the oldest line of a set and the fill of
+       another line of the set at a spread of distances, until the fill reads
+       the access bits as the read writes one. The line in memory must carry
+       the bit once it has left the cache.
    * - Write-back buffer room (stress only)
      - Write-backs are held until the buffer is full, misses must wait, and
        every held line must land in memory.

@@ -728,3 +728,67 @@ task automatic test_locked_set_misses();
   $display("[%0d] locked set misses: set %0d, %0d error completions, %0d faults", cycle, set,
            terr_count - terr_before, fault_read_count - faults_before);
 endtask
+
+// A fill that reads the access bits of its set as a read of a near page sets one
+// Line A holds a near page with its access bit clear and is the oldest line of
+// its set. A read of that page and the fill of another line of the set follow
+// each other at a spread of distances, so the fill may read the bits in the
+// cycle in which the read writes them and then evict A. The line in memory,
+// once A has left the cache, must carry the bit.
+task automatic test_fill_beside_access();
+  int covered_before;
+  int evictions;
+  covered_before = cover_access_to_fill;
+  evictions = 0;
+  for (int trial = 0; trial < 16; trial++) begin
+    int host;
+    int tline;
+    int page;
+    int newer[$];
+    int fill_line;
+    int writes_before;
+    host  = trial % HOSTS;
+    tline = fresh_line(host);
+    page  = page_of(tline, 5);
+    for (int skip = 0; skip < WAYS; skip++) begin
+      newer.push_back(set_neighbour(tline, skip + 4 * (trial % 2)));
+    end
+    fill_line = newer.pop_back();
+    if (ref_table[page].tier != GX_TIER_NEAR) begin
+      run_migration(page, 1);
+    end
+    run_visit(tline);
+
+    // Make A the oldest line of its set, then miss on another line
+    foreach (newer[index]) begin
+      issue(line_owner(newer[index]), 1'b0, page_of(newer[index], 0), 0);
+      wait_requests("touch the newer lines");
+    end
+    hold_read[fill_line] = 1;
+    issue(line_owner(fill_line), 1'b0, page_of(fill_line, 1), 0);
+    wait_cycles(40);
+    writes_before = memory_writes.exists(tline) ? memory_writes[tline] : 0;
+    send_percent = 100;
+    if (trial < 8) begin
+      issue(host, 1'b0, page, 0);
+      wait_cycles(trial);
+      hold_read.delete(fill_line);
+    end else begin
+      hold_read.delete(fill_line);
+      wait_cycles(trial - 8);
+      issue(host, 1'b0, page, 0);
+    end
+    wait_idle("fill beside an access");
+    send_percent = 85;
+    evictions += int'((memory_writes.exists(tline) ? memory_writes[tline] : 0) != writes_before);
+
+    // A line still cached is written back by evicting it
+    crowd_set(tline, 2);
+    wait_idle("evict the line");
+    check(memory[tline] === reference_line(tline), "written-back line carries its access bits");
+  end
+  check(evictions > 0 && cover_access_to_fill > covered_before,
+        "fill read the access bits of its set as a read wrote one");
+  $display("[%0d] fill beside access: %0d write-backs, %0d fills met the write", cycle, evictions,
+           cover_access_to_fill - covered_before);
+endtask

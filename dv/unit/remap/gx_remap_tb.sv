@@ -1580,6 +1580,7 @@ module gx_remap_tb #(
   int cover_two_writes_one_way;
   int cover_clear_to_read;
   int cover_head_to_read;
+  int cover_access_to_fill;
   int queue_peak;
   int bubble_count;
   longint last_fill_grant[SETS];
@@ -1623,6 +1624,10 @@ module gx_remap_tb #(
           && dut.u_lookup.address_valid
           && dut.u_lookup.address_op.kind inside {gx_remap_pkg::GX_ROP_READ, gx_remap_pkg::GX_ROP_WRITE}
           && int'(dut.u_lookup.address_op.page) / 16 == int'(dut.u_xlate.change.tline));
+      cover_access_to_fill += int'(dut.u_xlate.change.valid && dut.u_xlate.change.access_write
+          && dut.u_lookup.address_valid
+          && dut.u_lookup.address_op.kind == gx_remap_pkg::GX_ROP_FILL
+          && dut.u_lookup.address_set == dut.u_xlate.change.set);
       cover_head_to_read += int'(dut.queue_valid[0] && !dut.u_lookup.address_valid
           && dut.u_lookup.read_stage_valid && dut.queue_line[0].set == dut.u_lookup.read_set);
       cover_access_to_visit += int'(dut.u_xlate.change.valid && dut.u_xlate.change.access_write
@@ -1764,6 +1769,7 @@ module gx_remap_tb #(
     if (!LARGE) begin
       test_replays_pinned();
       test_buffer_room();
+      test_fill_beside_access();
       test_locked_set_misses();
     end
     random_traffic("random", LARGE ? 20000 : 30000, bank_lines, 20, 3, 0);
