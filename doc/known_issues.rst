@@ -53,9 +53,12 @@ data corruption or hang.
        latest path from the valid bits of a bank's write-back buffer to its
        accessed-bit registers, through the bank arbitration of cycle 4. The
        bank now registers the granted operation before the RAM address, one
-       cycle more on the hit path, but ``make synth`` has not been run since.
-       Nothing is placed or routed, hold is not timed, and ``make pnr`` is not
-       built.
+       cycle more on the hit path. One bank synthesized alone (``make synth
+       SYNTH_TOP=gx_remap_bank``) then meets the clock by 20 ps by the
+       estimate, with 72 macros and its latest path from the table base
+       register into the walker's fault queue. The whole large build has not
+       been synthesized since. Nothing is placed or routed, hold is not timed,
+       and ``make pnr`` is not built.
    * - Size of the large build
      - Observation
      - 2.76 million cells, 0.70 million of them registers, 643,000 um2 of
