@@ -241,8 +241,9 @@ rule only holds back an operation with three or more line writers ahead of it.
 The bubble is charged, in the bank's rate counters, to the host that the
 operation is charged to, when the operation is granted.
 
-An operation in cycle 6 or 7 compares its set with every line in the write
-queue and with the line that the translation stage writes in the same cycle.
+An operation in cycle 6 compares its set with every line in the write queue
+and with the line that the translation stage writes in the same cycle, and in
+cycle 7 only with the translation stage's line of that cycle.
 The newest matching line replaces the way read from the RAM, so an operation
 always sees every change made before it reached the translation stage. Two
 changes to one way of one set can be queued at once, and forwarding takes the
@@ -250,23 +251,31 @@ newer. The line taken in cycle 6 is carried to cycle 7 in the pipeline
 register, because the head that the RAM writes while the operation is in
 cycle 6 has left the queue by cycle 7, after the operation read the old line.
 
-The accessed bits of each way sit in a RAM of their own with one write enable
-per bit, so the translation stage sets or clears a bit without writing the
-entry and without a bubble. It writes the whole accessed vector of the line
-that it changes. An operation that reads a set in cycle 5 while the
-translation stage writes the accessed bits of that set does not read the
-written way's accessed-bit RAM. The bits written are registered and replace
-the read in cycle 6, because the forwards of cycles 6 and 7 only see writes of
-their own cycle. The valid, dirty, pin and replacement bits are kept in flops.
+The accessed bits of each way (256 by 16 in the large build) are kept in
+flops, because the PDK's register files are 46 and 64 bits wide, and the
+translation stage sets or clears a bit without writing the entry and without a
+bubble. It writes the whole accessed vector of the line that it changes. When
+the translation stage writes the accessed bits of a way and set that cycle 5
+reads, the read of that way is skipped and the 16 bits of the translation
+stage's new line are taken instead, because the forwards of cycles 6 and 7
+only see writes of their own cycle. The valid, dirty, pin and replacement bits
+are also kept in flops.
 
-The cycle model of the bank pipeline found more rules, which the RTL must
-follow. A way whose line has an MSHR with replays pending is never chosen as a
+Room is counted for every fill, relock, install, commit and abort from its
+grant until it leaves the translation stage, whether or not it writes, and a
+line written in the same cycle counts as gone. The victim of a fill or relock
+is picked in cycle 6 with the tag compare, and a fill or relock waits while a
+fill or relock of its set is in cycle 5, 6 or 7.
+
+The cycle model of the bank pipeline found two more rules, which the RTL
+follows. A way whose line has an MSHR with replays pending is never chosen as a
 victim, because a replay that misses would join its own MSHR and wait forever.
-A fill picks its victim in cycle 7, and the way that a fill in the translation
-stage takes in the same cycle counts as pinned. A fill is granted only while
-the write-back buffer has room for the victim of every fill in the pipeline. A
-lookup or migration operation whose table line has an open MSHR parks on it
-even on a hit.
+A fill is granted only while the write-back buffer has room for the victim of
+every fill in the pipeline. A lookup or migration operation whose table line
+has an open MSHR parks on it even on a hit. The model also lets fills of one
+set run back to back, with the way that a fill takes at the translation stage
+counted as pinned for the fill behind it. The RTL keeps such fills apart
+instead, which is one of the cases the model checks.
 
 Each host has eight miss-buffer entries in each bank. At most two
 migration operations or scanner visits that can miss are in a bank at once, and
@@ -282,8 +291,8 @@ miss-buffer entry of the line's owner when it is granted and counts among the
 operations that may wait on a table fetch. A waiting visit keeps one place of
 that count for itself, so migration operations cannot hold it off. On a hit the
 translation stage reports the entries that are near, not migrating and not
-accessed, then clears all 16 accessed bits through the bit mask of the
-accessed-bit RAM. The line becomes dirty only if a bit was set, and the clear is
+accessed, then clears all 16 accessed bits of the line in the accessed-bit
+flops. The line becomes dirty only if a bit was set, and the clear is
 forwarded to younger operations like any other line change. A visit that misses
 allocates an MSHR outside its owner's quota, as a commit does, and replays as a
 hit after the fill. A visit whose table read fails reports an error and no cold

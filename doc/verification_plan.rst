@@ -633,6 +633,70 @@ of 126 cycles. The share is the smaller term, so each far channel must carry at
 least 0.125 and 0.5 copy reads per cycle, a page every 512 and 128 cycles,
 within one read.
 
+Remap bank write queue
+~~~~~~~~~~~~~~~~~~~~~~
+
+The remap bank's unit testbench (``gx_remap_tb`` on a stress configuration
+with a write queue of two lines, ``gx_remap_large_tb`` and
+``gx_remap_large_macro_tb`` on the large one) checks every translation, event,
+visit result and table write-back against its own reference of the table.
+These directed cases aim at the write queue and the added RAM address stage.
+Each also requires that its cover count inside the bank was reached, and the
+run requires that the queue never held more than two lines.
+
+.. list-table:: Write queue cases
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - What it does
+   * - Queued writes ahead of lookups
+     - Back-to-back installs, then back-to-back commits, of four pages of one
+       line, with reads and writes of that line and of another line of its set
+       right behind, so queued lines meet lookups in cycles 6 and 7. The
+       committed pages are read back.
+   * - Fills of one set
+     - More lines than ways of one set miss with table reads answered at once,
+       so each fill is granted right after the fill ahead of it.
+   * - Commit beside a fill
+     - Misses on a set's lines sent at a spread of distances before a commit
+       of a page of that set, until a commit and a fill are granted in
+       adjacent cycles.
+   * - Hits with the queue out of room
+     - Hits from every host alone, with a grant in every cycle in which a host
+       can be granted, then with installs, aborts and bursts of fills from
+       every host until the queue has no room while hosts wait.
+   * - Visit beside a read
+     - A read of a near page and a visit of its line, in both orders, at
+       distances of 0 to 7 cycles, until one writes the access bits in the
+       cycle in which the other reads them.
+   * - One bubble per line
+     - Hits from every host while single installs and aborts pass, and
+       exactly one cycle without a grant for each queued line.
+   * - Line written beside cycle 6
+     - Lookups of a line at distances of 0 to 5 cycles after its table read
+       returns, until the RAM writes the filled line while a lookup that read
+       the RAM before it is in cycle 6. The line must not be read twice.
+   * - Two writes of one way
+     - Commits of two pages of one line back to back and reads of both pages
+       at every distance up to 11 cycles, until a lookup meets both queued
+       writes.
+   * - Replays pinned (stress only)
+     - Six lines of one set and several hosts miss together, and each line
+       must be read from memory once.
+   * - Fill beside an access (stress only)
+     - A read of a near page of the oldest line of a set and the fill of
+       another line of the set at a spread of distances, until the fill reads
+       the access bits as the read writes one. The line in memory must carry
+       the bit once it has left the cache.
+   * - Write-back buffer room (stress only)
+     - Write-backs are held until the buffer is full, misses must wait, and
+       every held line must land in memory.
+   * - Misses in a locked set (stress only)
+     - Every way of one set is locked by failed write-backs, and six requests
+       that miss in the set must complete with errors and log ``TABLE_READ``
+       faults.
+
 Cover points
 ------------
 
@@ -734,7 +798,7 @@ self-tests also pass on Verilator, on both builds.
    * - ``latency``
      - pass
      - pass
-     - Worst hit path 11 cycles, worst response path 4 cycles
+     - Worst hit path 12 cycles, worst response path 4 cycles
    * - ``corners``, ``tiering``
      - pass
      - pass

@@ -56,6 +56,8 @@ module gx_walker
     output logic [CFG.writebacks-1:0] buffer_error,
 
     // Relocks
+    input logic address_install,
+    input logic [GX_SET_W-1:0] address_install_set,
     input logic read_install,
     input logic [GX_SET_W-1:0] read_install_set,
     input logic select_install,
@@ -73,6 +75,11 @@ module gx_walker
     output gx_creq_t [NN-1:0] creq,
     input logic [NN-1:0] cres_valid,
     input gx_cres_t [NN-1:0] cres,
+
+    // Fills that found every way of their set locked
+    input logic locked_fault_valid,
+    input logic [GX_TLINE_W-1:0] locked_fault_tline,
+    input logic [GX_HOST_W-1:0] locked_fault_host,
 
     // Errors
     output logic fault_valid,
@@ -162,6 +169,11 @@ module gx_walker
   logic [NN-1:0] fault_pop;
   gx_fault_t [NN-1:0] fault_head;
   logic fault_turn;
+  gx_fault_t locked_fault;
+  logic locked_fault_ready;
+  logic locked_head_valid;
+  logic locked_pop;
+  gx_fault_t locked_head;
 
   // Channel and channel line address of a table line
   function automatic logic [GX_NEAR_W-1:0] table_chan(logic line_low);
@@ -285,6 +297,7 @@ module gx_walker
   // Offer a relock when its set has no install in flight
   assign relock_set = tline_set(buffer_relock_tline, SET_W);
   assign relock_valid = buffer_relock_valid && buffer_available
+      && !(address_install && address_install_set == relock_set)
       && !(read_install && read_install_set == relock_set)
       && !(select_install && select_install_set == relock_set);
 
@@ -476,7 +489,33 @@ module gx_walker
     );
   end
 
+  // Faults of fills whose set is locked, after those of the channels
   always_comb begin
+    locked_fault = '0;
+    locked_fault.code = GX_FAULT_TABLE_READ;
+    locked_fault.host = locked_fault_host;
+    locked_fault.info = {table_caddr(locked_fault_tline, regs.table_base), GX_LINE_OFFSET_W'(0)};
+  end
+
+  gx_fifo #(
+      .T(gx_fault_t),
+      .DEPTH(FAULT_DEPTH)
+  ) u_locked_fault_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(locked_fault_valid && locked_fault_ready),
+      .push_ready(locked_fault_ready),
+      .push_data(locked_fault),
+      .pop_valid(locked_head_valid),
+      .pop_ready(locked_pop),
+      .pop_data(locked_head),
+      // verilator lint_off PINCONNECTEMPTY
+      .count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  always_comb begin
+    locked_pop = 1'b0;
     fault_pop = '0;
     fault_valid = 1'b0;
     fault = '0;
@@ -493,6 +532,11 @@ module gx_walker
         fault = fault_head[chan];
         fault_pop[chan] = 1'b1;
       end
+    end
+    if (!fault_valid && locked_head_valid) begin
+      fault_valid = 1'b1;
+      fault = locked_head;
+      locked_pop = 1'b1;
     end
   end
 

@@ -30,6 +30,9 @@ module gx_remap_tb #(
       xq_depth: 4,
       class_depth: 4,
       copy_buffers: 16,
+      copy_lines_near: 24,
+      copy_lines_far: 64,
+      write_queue_depth: 2,
       stack_top: 64,
       dfq_top: 32,
       pin_entries: 64,
@@ -182,6 +185,18 @@ module gx_remap_tb #(
     return {1'b0, 1'b0, 1'b1, 29'(page)};
   endfunction
 
+  // A set whose every way holds a locked line, where misses fail
+  function automatic bit locked_set_of(int tline);
+    int count;
+    count = 0;
+    for (int other = 0; other < TLINES; other++) begin
+      if (line_bank(other) == BANK && line_set(other) == line_set(tline) && locked_line[other]) begin
+        count++;
+      end
+    end
+    return count >= WAYS;
+  endfunction
+
   // Channel and channel line address of a frame line
   function automatic void frame_place(input logic far, input int frame, input int line,
                                       output int chan, output longint caddr);
@@ -197,6 +212,7 @@ module gx_remap_tb #(
   // Reference state
   gx_entry_t ref_table[POOL_PAGES];
   bit locked_line[TLINES];
+  int locked_sets;
 
   // Requests in flight, by host and tag
   typedef struct {
@@ -329,6 +345,8 @@ module gx_remap_tb #(
   bit foreign_responses;
 
   // Stimulus knobs
+  int send_percent;
+  int mop_percent;
   int release_percent;
   int terr_ready_percent;
   bit release_stall;
@@ -359,7 +377,7 @@ module gx_remap_tb #(
           void'(send_queue[host].pop_front());
         end
         if (!(dreq_valid[host] && !dreq_ready[host])) begin
-          if (send_queue[host].size() != 0 && ($urandom % 100) < 85) begin
+          if (send_queue[host].size() != 0 && ($urandom % 100) < send_percent) begin
             send_t item;
             item = send_queue[host][0];
             dreq_valid[host] <= 1'b1;
@@ -386,7 +404,7 @@ module gx_remap_tb #(
         void'(mop_queue.pop_front());
       end
       if (!(mop_valid && !mop_ready[host_of(mop.host)])) begin
-        if (mop_queue.size() != 0 && ($urandom % 100) < 90) begin
+        if (mop_queue.size() != 0 && ($urandom % 100) < mop_percent) begin
           mop_valid <= 1'b1;
           mop <= mop_queue[0];
         end else begin
@@ -670,7 +688,8 @@ module gx_remap_tb #(
       end
       GX_MEV_FETCH_ERROR: begin
         check(slots[slot].op_pending, "fetch error without an operation");
-        check(read_errors_fired.exists(slots[slot].page / 16), "fetch error without a read error");
+        check(read_errors_fired.exists(slots[slot].page / 16) || locked_set_of(slots[slot].page / 16),
+              "fetch error without a read error or a locked set");
         slots[slot].op_pending = 0;
         mev_fetch_errors++;
       end
@@ -695,7 +714,8 @@ module gx_remap_tb #(
           visit_line
           ));
     if (scan_done.error) begin
-      check(read_errors_fired.exists(visit_line), "visit error without a table read error");
+      check(read_errors_fired.exists(visit_line) || locked_set_of(visit_line),
+            "visit error without a table read error or a locked set");
       check(scan_done.cold == '0, "failed visit reports no cold entry");
       visit_errors++;
     end else begin
@@ -800,8 +820,9 @@ module gx_remap_tb #(
           if (!tag_accepted[index][error_tag]) begin
             check(0, "error completion of a request that is not outstanding");
           end else begin
-            check(read_errors_fired.exists(outstanding[index][error_tag].page / 16),
-                  "error completion without a table read error");
+            check(read_errors_fired.exists(outstanding[index][error_tag].page / 16)
+                      || locked_set_of(outstanding[index][error_tag].page / 16),
+                  "error completion without a table read error or a locked set");
             check((terr[index].op == GX_OP_WRITE) == outstanding[index][error_tag].write,
                   "error completion op");
             for (int position = 0; position < accepted_order[index].size(); position++) begin
@@ -822,7 +843,8 @@ module gx_remap_tb #(
         fault_hosts.push_back(int'(fault.host));
         if (fault.code == GX_FAULT_TABLE_READ) begin
           fault_read_count++;
-          check(read_errors_fired.size() != 0, "table read fault without a read error");
+          check(read_errors_fired.size() != 0 || locked_sets != 0,
+                "table read fault without a read error or a locked set");
         end else if (fault.code == GX_FAULT_TABLE_WRITE) begin
           fault_write_count++;
         end else begin
@@ -955,6 +977,7 @@ module gx_remap_tb #(
               write_error_armed[request.tline] = 0;
               write_errors_fired++;
               locked_line[request.tline] = 1;
+              locked_sets += int'(locked_set_of(request.tline));
               response.status = GX_CRES_ERROR;
             end else begin
               memory[request.tline] = request.data;
@@ -1294,6 +1317,7 @@ module gx_remap_tb #(
     for (int tline = 0; tline < TLINES; tline++) begin
       locked_line[tline] = 0;
     end
+    locked_sets = 0;
     read_error_armed.delete();
     write_error_armed.delete();
     extra_read_delay.delete();
@@ -1544,6 +1568,88 @@ module gx_remap_tb #(
     end
   end
 
+  // Coverage of the write queue
+  localparam int QUEUE_DEPTH = CFG.write_queue_depth;
+  int cover_queue_to_read;
+  int cover_queue_to_select;
+  int cover_write_to_read;
+  int cover_fill_behind_fill;
+  int cover_commit_by_fill;
+  int cover_queue_full;
+  int cover_access_to_visit;
+  int cover_two_writes_one_way;
+  int cover_clear_to_read;
+  int cover_head_to_read;
+  int cover_access_to_fill;
+  int queue_peak;
+  int bubble_count;
+  longint last_fill_grant[SETS];
+  longint last_commit_grant[SETS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int set = 0; set < SETS; set++) begin
+        last_fill_grant[set]   = -100;
+        last_commit_grant[set] = -100;
+      end
+    end else begin
+      int occupancy;
+      occupancy = $countones(dut.queue_valid);
+      queue_peak = (occupancy > queue_peak) ? occupancy : queue_peak;
+      cover_queue_full += int'(dut.grant_hold.no_room && dut.u_queue.host_request != '0);
+      bubble_count += int'(dut.grant_hold.bubble);
+      for (int older = 0; older < QUEUE_DEPTH; older++) begin
+        for (int newer = older + 1; newer < QUEUE_DEPTH; newer++) begin
+          cover_two_writes_one_way += int'(dut.u_lookup.read_stage_valid
+              && dut.queue_valid[older] && dut.queue_valid[newer]
+              && dut.queue_line[older].set == dut.u_lookup.read_set
+              && dut.queue_line[newer].set == dut.u_lookup.read_set
+              && dut.queue_line[older].way == dut.queue_line[newer].way);
+        end
+      end
+      for (int index = 0; index < QUEUE_DEPTH; index++) begin
+        if (dut.queue_valid[index]) begin
+          cover_queue_to_read += int'(dut.u_lookup.read_stage_valid
+                                      && dut.queue_line[index].set == dut.u_lookup.read_set);
+          cover_queue_to_select += int'(dut.u_lookup.select_stage_valid
+                                        && dut.queue_line[index].set == dut.u_lookup.select_set);
+        end
+      end
+      if (dut.u_xlate.change.valid && (dut.u_xlate.change.install || dut.u_xlate.change.lock
+          || dut.u_xlate.change.entry_write)) begin
+        cover_write_to_read += int'(dut.u_lookup.read_stage_valid
+                                    && dut.u_lookup.read_set == dut.u_xlate.change.set);
+      end
+      cover_clear_to_read += int'(dut.u_xlate.change.valid && dut.u_xlate.change.access_clear
+          && dut.u_lookup.address_valid
+          && dut.u_lookup.address_op.kind inside {gx_remap_pkg::GX_ROP_READ, gx_remap_pkg::GX_ROP_WRITE}
+          && int'(dut.u_lookup.address_op.page) / 16 == int'(dut.u_xlate.change.tline));
+      cover_access_to_fill += int'(dut.u_xlate.change.valid && dut.u_xlate.change.access_write
+          && dut.u_lookup.address_valid
+          && dut.u_lookup.address_op.kind == gx_remap_pkg::GX_ROP_FILL
+          && dut.u_lookup.address_set == dut.u_xlate.change.set);
+      cover_head_to_read += int'(dut.queue_valid[0] && !dut.u_lookup.address_valid
+          && dut.u_lookup.read_stage_valid && dut.queue_line[0].set == dut.u_lookup.read_set);
+      cover_access_to_visit += int'(dut.u_xlate.change.valid && dut.u_xlate.change.access_write
+          && dut.u_lookup.address_valid
+          && dut.u_lookup.address_op.kind == gx_remap_pkg::GX_ROP_VISIT
+          && int'(dut.u_lookup.address_op.page) / 16 == int'(dut.u_xlate.change.tline));
+      if (dut.u_queue.grant_valid && !dut.u_queue.grant_op.error) begin
+        int set;
+        set = line_set(int'(dut.u_queue.grant_op.page) / 16);
+        if (dut.u_queue.grant_op.kind == gx_remap_pkg::GX_ROP_FILL) begin
+          cover_fill_behind_fill += int'(cycle - last_fill_grant[set] <= 5);
+          cover_commit_by_fill += int'(cycle - last_commit_grant[set] == 1);
+          last_fill_grant[set] = cycle;
+        end
+        if (dut.u_queue.grant_op.kind == gx_remap_pkg::GX_ROP_COMMIT) begin
+          cover_commit_by_fill += int'(cycle - last_fill_grant[set] == 1);
+          last_commit_grant[set] = cycle;
+        end
+      end
+    end
+  end
+
   task automatic report_coverage();
     $display("cover: %0d pairs, %0d held, %0d through the token bypass, %0d replays, %0d joins",
              cover_pair, cover_held, cover_token_bypass, cover_replay, cover_join);
@@ -1569,10 +1675,25 @@ module gx_remap_tb #(
           "line changes forwarded between visits and requests covered");
     check(touch_count > 0 && touch_pair_source > 0 && touch_pair_dest > 0,
           "touches of plain and mirrored requests covered");
+    $display("cover: queued lines met %0d lookups in the read stage, %0d in the way-select stage",
+             cover_queue_to_read, cover_queue_to_select);
+    $display("cover: %0d line writes beside a lookup of their set, %0d fills behind a fill",
+             cover_write_to_read, cover_fill_behind_fill);
+    $display("cover: %0d commits and fills adjacent, queue peak %0d of %0d lines",
+             cover_commit_by_fill, queue_peak, QUEUE_DEPTH);
+    $display("cover: %0d write bubbles, %0d cycles without room while hosts wait", bubble_count,
+             cover_queue_full);
+    $display("cover: %0d lookups met two queued writes of one way", cover_two_writes_one_way);
+    check(cover_queue_to_read > 0 && cover_queue_to_select > 0 && cover_write_to_read > 0,
+          "queued and same-cycle line writes forwarded to lookups covered");
+    check(cover_fill_behind_fill > 0 && cover_commit_by_fill > 0,
+          "fills behind fills and commits beside fills covered");
+    check(queue_peak <= 2, $sformatf("write queue never above two lines (peak %0d)", queue_peak));
   endtask
 
   // Directed tests
   `include "gx_remap_tests.svh"
+  `include "gx_remap_queue_tests.svh"
 
   // Sequence of the run
   initial begin
@@ -1583,6 +1704,8 @@ module gx_remap_tb #(
     regs = '0;
     init_start = 1'b0;
     epoch_current = '0;
+    send_percent = 85;
+    mop_percent = 90;
     release_percent = 50;
     terr_ready_percent = 70;
     read_latency_max = 30;
@@ -1634,6 +1757,20 @@ module gx_remap_tb #(
       test_replacement_rules();
       test_response_at_fetch();
       test_migration_share();
+    end
+    test_queue_lookups();
+    test_fills_one_set();
+    test_commit_beside_fill();
+    test_queue_under_hits();
+    test_visit_behind_read();
+    test_one_bubble();
+    test_head_write_in_read_stage();
+    test_two_writes_one_way();
+    if (!LARGE) begin
+      test_replays_pinned();
+      test_buffer_room();
+      test_fill_beside_access();
+      test_locked_set_misses();
     end
     random_traffic("random", LARGE ? 20000 : 30000, bank_lines, 20, 3, 0);
     test_reset_in_traffic();
