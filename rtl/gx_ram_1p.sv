@@ -23,6 +23,12 @@ module gx_ram_1p #(
 `endif
   localparam bit MACROS = MACRO_BUILD && WIDTH * DEPTH > MACRO_MIN_BITS;
 
+`ifdef SYNTHESIS
+  localparam bit IDLE_UNKNOWN = 1'b0;
+`else
+  localparam bit IDLE_UNKNOWN = 1'b1;
+`endif
+
   if (DEPTH < 2) begin : g_depth_check
     $error("gx_ram_1p: DEPTH must be at least 2");
   end
@@ -45,12 +51,20 @@ module gx_ram_1p #(
     logic [WIDTH-1:0] memory[DEPTH];
 
     always_ff @(posedge clk) begin
-      if (enable) begin
-        if (write) begin
-          memory[address] <= write_data;
-        end else begin
-          read_data <= memory[address];
-        end
+      if (enable && write) begin
+        memory[address] <= write_data;
+      end
+    end
+
+    // Read, or make the output unknown in simulation
+    // The output is valid only in the cycle after a read. Outside synthesis it
+    // goes to x after every other cycle, so a user that relies on a held
+    // output fails its tests. Synthesis keeps the held output.
+    always_ff @(posedge clk) begin
+      if (enable && !write) begin
+        read_data <= memory[address];
+      end else if (IDLE_UNKNOWN) begin
+        read_data <= 'x;
       end
     end
   end

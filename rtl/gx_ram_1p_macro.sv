@@ -73,26 +73,20 @@ module gx_ram_1p_macro #(
   assign tile_address = TILE_ADDRESS_W'(address);
   assign tile_write_data = PADDED_W'(write_data);
 
-  // Hold the last read word
-  // The macros change rdata_out on writes and idle cycles, while the port keeps
-  // its last read word. The wrapper has no reset, and these registers are
-  // loaded on each clock edge or only hold data.
-  logic fresh;
+  // Remember the row of the read
+  // The macros change rd_out on writes and idle cycles, and the port makes no
+  // promise for those cycles either, so the output is taken straight from the
+  // row read last.
   logic [ROW_W-1:0] read_row;
-  logic [WIDTH-1:0] kept_data;
   logic [WIDTH-1:0] macro_data;
 
   always_ff @(posedge clk) begin
-    fresh <= enable && !write;
     if (enable && !write) begin
       read_row <= row_of(address);
     end
-    if (fresh) begin
-      kept_data <= macro_data;
-    end
   end
 
-  assign read_data = fresh ? macro_data : kept_data;
+  assign read_data = macro_data;
 
   // Tiles, ROWS deep and COLUMNS wide
   logic [PADDED_W-1:0] row_read_data[ROWS];
@@ -118,8 +112,8 @@ module gx_ram_1p_macro #(
   end
 
   always_comb begin
-    macro_data = '0;
-    for (int row = 0; row < ROWS; row++) begin
+    macro_data = row_read_data[0][WIDTH-1:0];
+    for (int row = 1; row < ROWS; row++) begin
       if (read_row == ROW_W'(row)) begin
         macro_data = row_read_data[row][WIDTH-1:0];
       end

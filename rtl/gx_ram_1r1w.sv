@@ -27,6 +27,12 @@ module gx_ram_1r1w #(
 `endif
   localparam bit MACROS = MACRO_BUILD && WIDTH * DEPTH > MACRO_MIN_BITS;
 
+`ifdef SYNTHESIS
+  localparam bit IDLE_UNKNOWN = 1'b0;
+`else
+  localparam bit IDLE_UNKNOWN = 1'b1;
+`endif
+
   if (DEPTH < 2) begin : g_depth_check
     $error("gx_ram_1r1w: DEPTH must be at least 2");
   end
@@ -62,10 +68,15 @@ module gx_ram_1r1w #(
       end
     end
 
-    // A read of the address written in the same cycle returns the old data.
+    // Read, or make the output unknown in simulation
+    // The output is valid only in the cycle after a read. Outside synthesis it
+    // goes to x after every other cycle, so a user that relies on a held
+    // output fails its tests. Synthesis keeps the held output.
     always_ff @(posedge clk) begin
       if (read_enable) begin
         read_data <= memory[read_address];
+      end else if (IDLE_UNKNOWN) begin
+        read_data <= 'x;
       end
     end
   end
@@ -82,6 +93,12 @@ module gx_ram_1r1w #(
 
   a_write_known :
   assert property (@(posedge clk) write_enable != '0 |-> !$isunknown(write_address));
+
+  // The macros leave a read of the word being written undefined
+  a_no_read_of_write :
+  assert property (@(posedge clk)
+    read_enable && write_enable != '0 |-> read_address != write_address)
+  else $error("read of address %0d in the cycle of its write", read_address);
 `endif
 
 endmodule

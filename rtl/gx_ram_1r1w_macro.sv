@@ -60,82 +60,30 @@ module gx_ram_1r1w_macro #(
     return ROW_W'(wide_address >> TILE_ADDRESS_W);
   endfunction
 
-  // The wrapper has no reset. Every register below is loaded on each clock
-  // edge or only holds data, so all are known after the first edge in reset.
-
-  // Write one cycle late
-  // A macro read of the word being written is undefined in the written bits,
-  // while the port returns the old word. With the delay, such a read meets the
-  // write of the cycle before, whose slices come from written_data instead.
-  logic [WRITE_EN_W-1:0] pending_enable;
-  logic [ADDRESS_W-1:0] pending_address;
-  logic [WIDTH-1:0] pending_data;
-
-  always_ff @(posedge clk) begin
-    pending_enable <= write_enable;
-    if (write_enable != '0) begin
-      pending_address <= write_address;
-      pending_data <= write_data;
-    end
-  end
-
-  // Find the slices that the read must take from the pending write
-  logic [WRITE_EN_W-1:0] forward_slices;
-
-  assign forward_slices = (pending_address == read_address) ? pending_enable : '0;
-
-  // Keep the pending write one more cycle, for a read that met it
-  logic [WIDTH-1:0] written_data;
-
-  always_ff @(posedge clk) begin
-    if (pending_enable != '0) begin
-      written_data <= pending_data;
-    end
-  end
-
-  // Select the output sources
-  // Only registered signals steer the wide registers and multiplexers below,
-  // so read_enable and read_address drive little beyond the macro pins.
-  // kept_data holds the output between reads, and the output never depends on
-  // rdata_out of an idle macro.
-  logic fresh;
-  logic [WRITE_EN_W-1:0] forwarded;
+  // Remember the row of the read
+  // The port never reads the word written in the same cycle, so the macros
+  // take the write at once and the output comes straight from the row read
+  // last.
   logic [ROW_W-1:0] read_row;
-  logic [WIDTH-1:0] kept_data;
   logic [WIDTH-1:0] macro_data;
 
   always_ff @(posedge clk) begin
-    fresh <= read_enable;
     if (read_enable) begin
-      forwarded <= forward_slices;
-      read_row  <= row_of(read_address);
-    end
-    if (fresh) begin
-      kept_data <= read_data;
+      read_row <= row_of(read_address);
     end
   end
 
-  always_comb begin
-    for (int slice = 0; slice < WRITE_EN_W; slice++) begin
-      if (!fresh) begin
-        read_data[slice*SLICE_W+:SLICE_W] = kept_data[slice*SLICE_W+:SLICE_W];
-      end else if (forwarded[slice]) begin
-        read_data[slice*SLICE_W+:SLICE_W] = written_data[slice*SLICE_W+:SLICE_W];
-      end else begin
-        read_data[slice*SLICE_W+:SLICE_W] = macro_data[slice*SLICE_W+:SLICE_W];
-      end
-    end
-  end
+  assign read_data = macro_data;
 
   // Widen the slice enables to bits of the tile columns
   logic [PADDED_W-1:0] tile_write_data;
   logic [PADDED_W-1:0] tile_write_mask;
 
   always_comb begin
-    tile_write_data = PADDED_W'(pending_data);
+    tile_write_data = PADDED_W'(write_data);
     tile_write_mask = '0;
     for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
-      tile_write_mask[bit_index] = pending_enable[bit_index/SLICE_W];
+      tile_write_mask[bit_index] = write_enable[bit_index/SLICE_W];
     end
   end
 
@@ -145,14 +93,14 @@ module gx_ram_1r1w_macro #(
   logic [PADDED_W-1:0] row_read_data[ROWS];
 
   assign read_tile_address  = TILE_ADDRESS_W'(read_address);
-  assign write_tile_address = TILE_ADDRESS_W'(pending_address);
+  assign write_tile_address = TILE_ADDRESS_W'(write_address);
 
   for (genvar row = 0; row < ROWS; row++) begin : g_row
     logic row_read;
     logic row_write;
 
     assign row_read  = read_enable && row_of(read_address) == ROW_W'(row);
-    assign row_write = pending_enable != '0 && row_of(pending_address) == ROW_W'(row);
+    assign row_write = write_enable != '0 && row_of(write_address) == ROW_W'(row);
 
     for (genvar column = 0; column < COLUMNS; column++) begin : g_column
       logic [TILE_WIDTH-1:0] column_mask;
@@ -178,8 +126,8 @@ module gx_ram_1r1w_macro #(
   end
 
   always_comb begin
-    macro_data = '0;
-    for (int row = 0; row < ROWS; row++) begin
+    macro_data = row_read_data[0][WIDTH-1:0];
+    for (int row = 1; row < ROWS; row++) begin
       if (read_row == ROW_W'(row)) begin
         macro_data = row_read_data[row][WIDTH-1:0];
       end
@@ -189,11 +137,5 @@ module gx_ram_1r1w_macro #(
   if (WRITE_EN_W < 1 || WIDTH % WRITE_EN_W != 0) begin : g_slice_check
     $error("gx_ram_1r1w_macro: WIDTH must be a multiple of WRITE_EN_W");
   end
-
-`ifndef SYNTHESIS
-  // A slice that the macros write and read at once is never taken from them
-  a_collision_forwarded :
-  assert property (@(posedge clk) read_enable |=> (~forwarded & $past(forward_slices)) == '0);
-`endif
 
 endmodule

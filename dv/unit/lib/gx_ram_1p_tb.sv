@@ -3,9 +3,9 @@
 module gx_ram_1p_tb;
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int CONFIGS = 4;
-  localparam int WIDTHS[CONFIGS] = '{32, 39, 8, 64};
-  localparam int DEPTHS[CONFIGS] = '{256, 100, 2, 16};
+  localparam int CONFIGS = 5;
+  localparam int WIDTHS[CONFIGS] = '{32, 39, 8, 64, 40};
+  localparam int DEPTHS[CONFIGS] = '{256, 100, 2, 16, 300};
   localparam int PHASES = 4;
   localparam int PHASE_CYCLES = 4000;
   localparam int ENABLE_PERCENT[PHASES] = '{60, 90, 30, 100};
@@ -44,7 +44,9 @@ module gx_ram_1p_tb;
     bit written[DEPTH];
     logic [WIDTH-1:0] expected;
     bit expected_known;
+    bit read_before;
     int reads_checked;
+    int idle_checked;
 
     gx_ram_1p #(
         .WIDTH(WIDTH),
@@ -75,15 +77,28 @@ module gx_ram_1p_tb;
       return $urandom_range(DEPTH - 1);
     endfunction
 
+    // Compare after a read, and expect x after any other cycle
+    // A two-state simulator has no x, so the idle output is checked only in
+    // four states.
     task automatic compare(string where);
-      if (expected_known) begin
+      if (!read_before) begin
+`ifndef VERILATOR
+        idle_checked++;
+        check($isunknown(read_data), $sformatf(
+              "%0dx%0d %s: read_data %h known in a cycle after no read",
+              DEPTH,
+              WIDTH,
+              where,
+              read_data
+              ));
+`endif
+      end else if (expected_known) begin
         reads_checked++;
         check(read_data === expected, $sformatf(
               "%0dx%0d %s: read_data %h, expected %h", DEPTH, WIDTH, where, read_data, expected));
       end
     endtask
 
-    // Read data changes only after a read and holds otherwise
     task automatic step(bit enable_now, bit write_now, int address_now);
       @(negedge clk);
       enable = enable_now;
@@ -91,6 +106,7 @@ module gx_ram_1p_tb;
       address = ADDRESS_W'(address_now);
       write_data = random_word();
       #1 compare("cycle");
+      read_before = enable_now && !write_now;
       if (enable && !write) begin
         expected = shadow[address_now];
         expected_known = written[address_now];
@@ -108,7 +124,9 @@ module gx_ram_1p_tb;
       address = '0;
       write_data = '0;
       expected_known = 1'b0;
+      read_before = 1'b0;
       reads_checked = 0;
+      idle_checked = 0;
       for (int i = 0; i < DEPTH; i++) begin
         written[i] = 1'b0;
       end
@@ -118,8 +136,8 @@ module gx_ram_1p_tb;
           step($urandom_range(99) < ENABLE_PERCENT[phase], $urandom_range(99
                ) < WRITE_PERCENT[phase], random_address());
         end
-        $display("%0dx%0d: phase %0d done, %0d reads checked, %0d checks passed so far", DEPTH,
-                 WIDTH, phase, reads_checked, passed);
+        $display("%0dx%0d: phase %0d done, %0d reads checked, %0d idle, %0d checks passed so far",
+                 DEPTH, WIDTH, phase, reads_checked, idle_checked, passed);
       end
 
       // Write every address, then read each back
@@ -133,6 +151,10 @@ module gx_ram_1p_tb;
       step(1'b0, 1'b0, 0);
       check(reads_checked > DEPTH, $sformatf(
             "%0dx%0d: only %0d reads checked", DEPTH, WIDTH, reads_checked));
+`ifndef VERILATOR
+      check(idle_checked > DEPTH, $sformatf(
+            "%0dx%0d: only %0d idle cycles checked", DEPTH, WIDTH, idle_checked));
+`endif
       done[c] = 1'b1;
     end
   end

@@ -3,15 +3,15 @@
 module gx_ram_1r1w_tb;
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int CONFIGS = 5;
-  localparam int WIDTHS[CONFIGS] = '{32, 64, 36, 8, 39};
-  localparam int DEPTHS[CONFIGS] = '{256, 16, 6, 2, 64};
-  localparam int SLICES[CONFIGS] = '{1, 8, 3, 1, 1};
+  localparam int CONFIGS = 6;
+  localparam int WIDTHS[CONFIGS] = '{32, 64, 36, 8, 39, 96};
+  localparam int DEPTHS[CONFIGS] = '{256, 16, 6, 2, 64, 200};
+  localparam int SLICES[CONFIGS] = '{1, 8, 3, 1, 1, 3};
   localparam int PHASES = 4;
   localparam int PHASE_CYCLES = 4000;
   localparam int READ_PERCENT[PHASES] = '{60, 90, 30, 100};
   localparam int WRITE_PERCENT[PHASES] = '{50, 80, 20, 100};
-  localparam int COLLIDE_PERCENT[PHASES] = '{30, 10, 50, 60};
+  localparam int FOLLOW_PERCENT[PHASES] = '{30, 10, 50, 60};
 
   logic clk;
   int unsigned passed;
@@ -48,8 +48,11 @@ module gx_ram_1r1w_tb;
     logic [WRITE_EN_W-1:0] written[DEPTH];
     logic [WIDTH-1:0] expected;
     logic [WIDTH-1:0] known_bits;
+    bit read_before;
+    int last_write_at;
     int reads_checked;
-    int collisions;
+    int idle_checked;
+    int follows;
 
     gx_ram_1r1w #(
         .WIDTH(WIDTH),
@@ -83,9 +86,22 @@ module gx_ram_1r1w_tb;
       return bits;
     endfunction
 
-    // Only slices written before the read are compared
+    // Compare after a read, only the slices written before it
+    // A two-state simulator has no x, so the idle output is checked only in
+    // four states.
     task automatic compare(string where);
-      if (known_bits != '0) begin
+      if (!read_before) begin
+`ifndef VERILATOR
+        idle_checked++;
+        check($isunknown(read_data), $sformatf(
+              "%0dx%0d %s: read_data %h known in a cycle after no read",
+              DEPTH,
+              WIDTH,
+              where,
+              read_data
+              ));
+`endif
+      end else if (known_bits != '0) begin
         reads_checked++;
         check((read_data & known_bits) === (expected & known_bits), $sformatf(
               "%0dx%0d %s: read_data %h, expected %h under %h",
@@ -109,12 +125,13 @@ module gx_ram_1r1w_tb;
       write_data = random_word();
       #1 compare("cycle");
 
-      // A read beside a write of the same address sees the old data
+      read_before = read_now;
       if (read_enable) begin
-        collisions += (slices != '0 && read_at == write_at);
+        follows += (read_at == last_write_at);
         expected   = shadow[read_at];
         known_bits = slice_bits(written[read_at]);
       end
+      last_write_at = slices != '0 ? write_at : -1;
       write_bits = slice_bits(slices);
       shadow[write_at] = (shadow[write_at] & ~write_bits) | (write_data & write_bits);
       written[write_at] |= slices;
@@ -131,8 +148,11 @@ module gx_ram_1r1w_tb;
       write_address = '0;
       write_data = '0;
       known_bits = '0;
+      read_before = 1'b0;
+      last_write_at = -1;
       reads_checked = 0;
-      collisions = 0;
+      idle_checked = 0;
+      follows = 0;
       for (int i = 0; i < DEPTH; i++) begin
         written[i] = '0;
         shadow[i]  = '0;
@@ -140,30 +160,42 @@ module gx_ram_1r1w_tb;
 
       for (int phase = 0; phase < PHASES; phase++) begin
         for (int cycle = 0; cycle < PHASE_CYCLES; cycle++) begin
+          // Read the word written last cycle now and then, and never the
+          // word written in this one
           read_at = $urandom_range(DEPTH - 1);
-          write_at = ($urandom_range(99) < COLLIDE_PERCENT[phase]) ? read_at :
-              $urandom_range(DEPTH - 1);
-          slices = '0;
+          if (last_write_at >= 0 && $urandom_range(99) < FOLLOW_PERCENT[phase]) begin
+            read_at = last_write_at;
+          end
+          write_at = $urandom_range(DEPTH - 1);
+          slices   = '0;
           if ($urandom_range(99) < WRITE_PERCENT[phase]) begin
             slices = WRITE_EN_W'($urandom);
+            while (write_at == read_at) begin
+              write_at = $urandom_range(DEPTH - 1);
+            end
           end
           step($urandom_range(99) < READ_PERCENT[phase], read_at, slices, write_at);
         end
-        $display("%0dx%0d: phase %0d done, %0d reads checked, %0d collisions, %0d checks passed",
-                 DEPTH, WIDTH, phase, reads_checked, collisions, passed);
+        $display("%0dx%0d: phase %0d done, %0d reads checked, %0d right after a write, %0d idle",
+                 DEPTH, WIDTH, phase, reads_checked, follows, idle_checked);
       end
 
-      // Write every address whole, then read each back while it is rewritten
+      // Write every address whole, then read each back while the next one is
+      // rewritten
       for (int i = 0; i < DEPTH; i++) begin
         step(1'b0, 0, '1, i);
       end
       for (int i = 0; i < DEPTH; i++) begin
-        step(1'b1, i, '1, i);
+        step(1'b1, i, '1, (i + 1) % DEPTH);
         step(1'b0, 0, '0, 0);
       end
       step(1'b0, 0, '0, 0);
-      check(collisions > DEPTH, $sformatf("%0dx%0d: only %0d collisions", DEPTH, WIDTH, collisions
-            ));
+      check(follows > DEPTH, $sformatf(
+            "%0dx%0d: only %0d reads right after a write", DEPTH, WIDTH, follows));
+`ifndef VERILATOR
+      check(idle_checked > DEPTH, $sformatf(
+            "%0dx%0d: only %0d idle cycles checked", DEPTH, WIDTH, idle_checked));
+`endif
       done[c] = 1'b1;
     end
   end
