@@ -154,6 +154,8 @@ module gx_chan_tracker
   logic cpl_bypass;
   logic [TRACKER_W-1:0] cpl_tracker;
   gx_cpl_t cpl_info;
+  logic buffer_read;
+  logic [POOL_W-1:0] buffer_address;
   logic [GX_DATA_W-1:0] buffer_data;
   logic [GX_DATA_W-1:0] bypass_data;
 
@@ -465,8 +467,8 @@ module gx_chan_tracker
   end
 
   // Present one completion
-  // A completion that the egress does not take stays put, and no new buffer
-  // read is started, so the buffer output holds its data.
+  // A completion that the egress does not take stays put, and its data is
+  // read again from the buffer in every cycle that it waits.
   assign cpl_hold = cpl_valid && !cpl_ready[cpl_host];
   assign taken = cpl_valid && cpl_ready[cpl_host];
 
@@ -521,14 +523,20 @@ module gx_chan_tracker
   assign free_tracker = cpl_tracker;
 
   // Store read data
+  // Two ports, because a read beat is written in the cycle that an earlier
+  // completion is read. A pick never meets a held completion.
+  assign buffer_read = (pick && !pick_write)
+      || (cpl_hold && !cpl_bypass && cpl_info.op == GX_OP_READ);
+  assign buffer_address = cpl_hold ? POOL_W'(cpl_tracker) : pick_index;
+
   gx_ram_1r1w #(
       .WIDTH(GX_DATA_W),
       .DEPTH(POOL),
       .WRITE_EN_W(1)
   ) u_buffer (
       .clk(clk),
-      .read_enable(pick && !pick_write),
-      .read_address(pick_index),
+      .read_enable(buffer_read),
+      .read_address(buffer_address),
       .read_data(buffer_data),
       .write_enable(r_valid),
       .write_address(r_index),
@@ -549,6 +557,8 @@ module gx_chan_tracker
   end
 
   // Look up addresses for the fault log
+  // Two ports, because an allocation can be written in the cycle of an error
+  // read.
   assign r_fault_event = r_valid && r_error;
   assign b_fault_event = b_valid && b_error;
 
@@ -707,6 +717,15 @@ module gx_chan_tracker
   a_bypass_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
     bypass |-> !pick && !cpl_hold && list_count[r_owner] == '0);
+
+  a_buffer_read_before :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && !cpl_bypass && cpl_info.op == GX_OP_READ |->
+    $past(
+      buffer_read
+  ) && $past(
+      buffer_address
+  ) == POOL_W'(cpl_tracker));
 
   a_bypass_read :
   assert property (@(posedge clk) disable iff (!rst_n)
