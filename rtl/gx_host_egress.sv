@@ -250,6 +250,9 @@ module gx_host_egress
       .count(row_free_count)
   );
 
+  // Store read data
+  // Two ports, because a completion is stored in the cycle that an earlier one
+  // is sent. A freed row is allocated again in the next cycle at the earliest.
   gx_ram_1r1w #(
       .WIDTH(GX_DATA_W),
       .DEPTH(ROWS)
@@ -309,6 +312,8 @@ module gx_host_egress
   end
 
   // Queue ready responses, two pushes a cycle
+  // The queue stays in flops, because it takes two writes a cycle and holds
+  // fewer than 4,096 bits.
   assign cpl_slot = push_err ? next_slot(queue_write) : queue_write;
 
   always_ff @(posedge clk or negedge rst_n) begin

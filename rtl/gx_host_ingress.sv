@@ -259,6 +259,10 @@ module gx_host_ingress
       .count(recycle_count)
   );
 
+  // Store write data
+  // Two ports, because a host write is stored in the cycle that a channel reads
+  // an earlier one. A row is read only after its write, and written again only
+  // after its release.
   gx_ram_1r1w #(
       .WIDTH($bits(gx_wdata_t)),
       .DEPTH(WDB_ROWS)
