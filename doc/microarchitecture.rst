@@ -473,6 +473,49 @@ wrapper asserts it. Single-port macros are used wherever the access pattern
 allows one access per cycle, and two-port register files only where a read and
 a write must happen in the same cycle.
 
+The macro wrappers tile an array with the PDK size of least area and keep only
+the row of the last read, which selects the tile row at the output. The flop
+model of each wrapper makes the read data unknown (x) after every cycle without
+a read, as the macro models do, so a user that relies on a held output fails
+its tests in the four-state simulator. Synthesis still builds a flop array with
+a held output, so the netlist of an array below the macro size is unchanged.
+
+The arrays of the host ports and the channels that go on macros are these, with
+the sizes of the large build:
+
+.. list-table:: Arrays on macros
+   :header-rows: 1
+   :widths: 30 15 15 40
+
+   * - Array
+     - Words x bits
+     - Ports
+     - Reason for the ports
+   * - Write-data buffer, one per host
+     - 80 x 576
+     - 1R1W
+     - A host write is stored in the cycle that a channel reads an earlier one.
+   * - Read-return buffer, one per host
+     - 128 x 512
+     - 1R1W
+     - A completion is stored in the cycle that an earlier one is sent.
+   * - Tracker read data, one per channel
+     - 224 x 512
+     - 1R1W
+     - A read beat is stored in the cycle that an earlier completion is read.
+   * - Tracker addresses, two per channel
+     - 224 x 38
+     - 1R1W
+     - An allocation is written in the cycle of an error read.
+   * - Copy buffer, two per source channel
+     - 32 or 12 x 512
+     - 1P
+     - One line is written or read per RAM and cycle.
+
+A held tracker completion reads its data again in every cycle that it waits.
+The egress response queue (192 words of 18 bits per host) stays in flops,
+because it takes two writes a cycle and holds fewer than 4,096 bits.
+
 Free frames
 -----------
 
