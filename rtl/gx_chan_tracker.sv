@@ -155,9 +155,9 @@ module gx_chan_tracker
   logic [TRACKER_W-1:0] cpl_tracker;
   gx_cpl_t cpl_info;
   logic buffer_read;
-  logic [POOL_W-1:0] buffer_address;
   logic [GX_DATA_W-1:0] buffer_data;
-  logic [GX_DATA_W-1:0] bypass_data;
+  logic cpl_kept;
+  logic [GX_DATA_W-1:0] kept_data;
 
   logic r_fault_event;
   logic b_fault_event;
@@ -467,8 +467,9 @@ module gx_chan_tracker
   end
 
   // Present one completion
-  // A completion that the egress does not take stays put, and its data is
-  // read again from the buffer in every cycle that it waits.
+  // A completion that the egress does not take stays put. Buffer data is valid
+  // only in the cycle after the read, so a held completion keeps it in the
+  // register of bypassed data.
   assign cpl_hold = cpl_valid && !cpl_ready[cpl_host];
   assign taken = cpl_valid && cpl_ready[cpl_host];
 
@@ -476,9 +477,13 @@ module gx_chan_tracker
     if (!rst_n) begin
       cpl_valid <= 1'b0;
       cpl_bypass <= 1'b0;
+      cpl_kept <= 1'b0;
       cpl_info <= '0;
       cpl_tracker <= '0;
-    end else if (!cpl_hold) begin
+    end else if (cpl_hold) begin
+      cpl_kept <= 1'b1;
+    end else begin
+      cpl_kept   <= bypass;
       cpl_valid  <= pick || bypass;
       cpl_bypass <= bypass;
       if (bypass) begin
@@ -503,7 +508,9 @@ module gx_chan_tracker
 
   always_ff @(posedge clk) begin
     if (bypass) begin
-      bypass_data <= r_data;
+      kept_data <= r_data;
+    end else if (cpl_hold && !cpl_kept) begin
+      kept_data <= buffer_data;
     end
   end
 
@@ -511,8 +518,8 @@ module gx_chan_tracker
     cpl = cpl_info;
     if (cpl_info.op != GX_OP_READ) begin
       cpl.data = '0;
-    end else if (cpl_bypass) begin
-      cpl.data = bypass_data;
+    end else if (cpl_kept) begin
+      cpl.data = kept_data;
     end else begin
       cpl.data = buffer_data;
     end
@@ -524,10 +531,8 @@ module gx_chan_tracker
 
   // Store read data
   // Two ports, because a read beat is written in the cycle that an earlier
-  // completion is read. A pick never meets a held completion.
-  assign buffer_read = (pick && !pick_write)
-      || (cpl_hold && !cpl_bypass && cpl_info.op == GX_OP_READ);
-  assign buffer_address = cpl_hold ? POOL_W'(cpl_tracker) : pick_index;
+  // completion is read.
+  assign buffer_read = pick && !pick_write;
 
   gx_ram_1r1w #(
       .WIDTH(GX_DATA_W),
@@ -536,7 +541,7 @@ module gx_chan_tracker
   ) u_buffer (
       .clk(clk),
       .read_enable(buffer_read),
-      .read_address(buffer_address),
+      .read_address(pick_index),
       .read_data(buffer_data),
       .write_enable(r_valid),
       .write_address(r_index),
@@ -720,12 +725,15 @@ module gx_chan_tracker
 
   a_buffer_read_before :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && !cpl_bypass && cpl_info.op == GX_OP_READ |->
+    cpl_valid && !cpl_kept && cpl_info.op == GX_OP_READ |->
     $past(
       buffer_read
   ) && $past(
-      buffer_address
-  ) == POOL_W'(cpl_tracker));
+      pick_tracker
+  ) == cpl_tracker);
+
+  a_bypass_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl_bypass |-> cpl_kept);
 
   a_bypass_read :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -733,6 +741,10 @@ module gx_chan_tracker
 
   c_bypass :
   cover property (@(posedge clk) disable iff (!rst_n) bypass);
+
+  c_buffer_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_hold && !cpl_kept && cpl_info.op == GX_OP_READ);
 
   c_bypass_held :
   cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl_bypass && cpl_hold);
