@@ -345,14 +345,12 @@ module gx_host_egress
   end
 
   // Read the head
-  // The mux covers only the slots that exist, because the depth is not a
-  // power of two.
+  // An AND-OR select over the slots that exist, because the depth is not a
+  // power of two and the read index matches one slot at most.
   always_comb begin
     head = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if (queue_read == QUEUE_W'(i)) begin
-        head = queue[i];
-      end
+      head |= queue[i] & {$bits(ready_t) {queue_read == QUEUE_W'(i)}};
     end
   end
 
