@@ -512,7 +512,8 @@ the sizes of the large build:
      - 1P
      - One line is written or read per RAM and cycle.
 
-A held tracker completion reads its data again in every cycle that it waits.
+A tracker completion that the egress holds off keeps its data in the register
+that also carries bypassed read data.
 The egress response queue (192 words of 18 bits per host) stays in flops,
 because it takes two writes a cycle and holds fewer than 4,096 bits.
 
