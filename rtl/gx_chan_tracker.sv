@@ -154,8 +154,10 @@ module gx_chan_tracker
   logic cpl_bypass;
   logic [TRACKER_W-1:0] cpl_tracker;
   gx_cpl_t cpl_info;
+  logic buffer_read;
   logic [GX_DATA_W-1:0] buffer_data;
-  logic [GX_DATA_W-1:0] bypass_data;
+  logic cpl_kept;
+  logic [GX_DATA_W-1:0] kept_data;
 
   logic r_fault_event;
   logic b_fault_event;
@@ -465,8 +467,9 @@ module gx_chan_tracker
   end
 
   // Present one completion
-  // A completion that the egress does not take stays put, and no new buffer
-  // read is started, so the buffer output holds its data.
+  // A completion that the egress does not take stays put. Buffer data is valid
+  // only in the cycle after the read, so a held completion keeps it in the
+  // register of bypassed data.
   assign cpl_hold = cpl_valid && !cpl_ready[cpl_host];
   assign taken = cpl_valid && cpl_ready[cpl_host];
 
@@ -474,9 +477,13 @@ module gx_chan_tracker
     if (!rst_n) begin
       cpl_valid <= 1'b0;
       cpl_bypass <= 1'b0;
+      cpl_kept <= 1'b0;
       cpl_info <= '0;
       cpl_tracker <= '0;
-    end else if (!cpl_hold) begin
+    end else if (cpl_hold) begin
+      cpl_kept <= 1'b1;
+    end else begin
+      cpl_kept   <= bypass;
       cpl_valid  <= pick || bypass;
       cpl_bypass <= bypass;
       if (bypass) begin
@@ -501,7 +508,9 @@ module gx_chan_tracker
 
   always_ff @(posedge clk) begin
     if (bypass) begin
-      bypass_data <= r_data;
+      kept_data <= r_data;
+    end else if (cpl_hold && !cpl_kept) begin
+      kept_data <= buffer_data;
     end
   end
 
@@ -509,8 +518,8 @@ module gx_chan_tracker
     cpl = cpl_info;
     if (cpl_info.op != GX_OP_READ) begin
       cpl.data = '0;
-    end else if (cpl_bypass) begin
-      cpl.data = bypass_data;
+    end else if (cpl_kept) begin
+      cpl.data = kept_data;
     end else begin
       cpl.data = buffer_data;
     end
@@ -521,13 +530,17 @@ module gx_chan_tracker
   assign free_tracker = cpl_tracker;
 
   // Store read data
+  // Two ports, because a read beat is written in the cycle that an earlier
+  // completion is read.
+  assign buffer_read = pick && !pick_write;
+
   gx_ram_1r1w #(
       .WIDTH(GX_DATA_W),
       .DEPTH(POOL),
       .WRITE_EN_W(1)
   ) u_buffer (
       .clk(clk),
-      .read_enable(pick && !pick_write),
+      .read_enable(buffer_read),
       .read_address(pick_index),
       .read_data(buffer_data),
       .write_enable(r_valid),
@@ -549,6 +562,8 @@ module gx_chan_tracker
   end
 
   // Look up addresses for the fault log
+  // Two ports, because an allocation can be written in the cycle of an error
+  // read.
   assign r_fault_event = r_valid && r_error;
   assign b_fault_event = b_valid && b_error;
 
@@ -708,12 +723,28 @@ module gx_chan_tracker
   assert property (@(posedge clk) disable iff (!rst_n)
     bypass |-> !pick && !cpl_hold && list_count[r_owner] == '0);
 
+  a_buffer_read_before :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && !cpl_kept && cpl_info.op == GX_OP_READ |->
+    $past(
+      buffer_read
+  ) && $past(
+      pick_tracker
+  ) == cpl_tracker);
+
+  a_bypass_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl_bypass |-> cpl_kept);
+
   a_bypass_read :
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_valid && cpl_bypass |-> cpl_info.op == GX_OP_READ && !cpl_info.pair);
 
   c_bypass :
   cover property (@(posedge clk) disable iff (!rst_n) bypass);
+
+  c_buffer_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_hold && !cpl_kept && cpl_info.op == GX_OP_READ);
 
   c_bypass_held :
   cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl_bypass && cpl_hold);
