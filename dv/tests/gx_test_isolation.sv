@@ -86,6 +86,34 @@ module gx_test_isolation;
   real channel_latency[2][CHANNELS];
   real issue_wait[2][CHANNELS];
 
+  // Read stages: request to bank grant, bank grant to translated queue, translated queue to
+  // AR, AR to R, R to response, and the whole read
+  localparam int unsigned EVENTS = 5;
+  localparam int unsigned STAGES = EVENTS + 1;
+  localparam int unsigned BINS = 1024;
+  localparam int unsigned ARBITERS = BANKS + 2 * CHANNELS;
+  localparam string STAGE_NAME[STAGES] = '{
+      "request to bank grant",
+      "bank grant to translated queue",
+      "translated queue to AR",
+      "AR to R",
+      "R to response",
+      "request to response"
+  };
+
+  longint unsigned cycle;
+  int unsigned phase_now;
+  longint unsigned event_at[HOSTS][GX_TAGS][EVENTS];
+  bit event_seen[HOSTS][GX_TAGS][EVENTS];
+  int unsigned tracker_host[CHANNELS][CLASS_ID_FIRST];
+  int unsigned tracker_tag[CHANNELS][CLASS_ID_FIRST];
+  int unsigned stage_bins[2][HOSTS][STAGES][BINS];
+  longint unsigned stage_sum[2][HOSTS][STAGES];
+  longint unsigned stage_count[2][HOSTS][STAGES];
+  longint unsigned arbiter_grants[2][ARBITERS][HOSTS];
+  longint unsigned upper_cycles[2][ARBITERS][HOSTS];
+  longint unsigned waiting_cycles[2][ARBITERS][HOSTS];
+
   function automatic longint unsigned page_key(int unsigned channel, caddr_t caddr);
     return (longint'(channel) << 40) | longint'(caddr >> GX_LINE_W);
   endfunction
@@ -136,6 +164,113 @@ module gx_test_isolation;
     end
   endfunction
 
+  // Count cycles on the falling edge, so that every probe reads one value at the rising edge
+  always @(negedge tb.clk) begin
+    if (active && tb.rst_n === 1'b1) cycle++;
+  end
+
+  function automatic void stamp_request(int unsigned host, int unsigned tag);
+    event_at[host][tag][0]   = cycle;
+    event_seen[host][tag][0] = 1'b1;
+    for (int index = 1; index < EVENTS; index++) event_seen[host][tag][index] = 1'b0;
+  endfunction
+
+  // Keep the first time of each later event of a read
+  function automatic void stamp(int unsigned host, int unsigned tag, int unsigned index);
+    if (host >= HOSTS || event_seen[host][tag][index]) return;
+    event_at[host][tag][index]   = cycle;
+    event_seen[host][tag][index] = 1'b1;
+  endfunction
+
+  function automatic void add_sample(int unsigned host, int unsigned stage, longint unsigned value);
+    stage_sum[phase_now][host][stage] += value;
+    stage_count[phase_now][host][stage]++;
+    stage_bins[phase_now][host][stage][(value>=BINS)?BINS-1 : value]++;
+  endfunction
+
+  // Split the latency of one read into its stages
+  function automatic void count_stages(int unsigned host, int unsigned tag);
+    bit whole = 1'b1;
+    for (int index = 0; index < EVENTS; index++) whole &= event_seen[host][tag][index];
+    if (whole) begin
+      for (int index = 1; index < EVENTS; index++) begin
+        if (event_at[host][tag][index] < event_at[host][tag][index-1]) whole = 1'b0;
+      end
+    end
+    if (whole) begin
+      for (int index = 1; index < EVENTS; index++) begin
+        add_sample(host, index - 1, event_at[host][tag][index] - event_at[host][tag][index-1]);
+      end
+      add_sample(host, EVENTS - 1, cycle - event_at[host][tag][EVENTS-1]);
+    end
+    if (event_seen[host][tag][0]) add_sample(host, STAGES - 1, cycle - event_at[host][tag][0]);
+    for (int index = 0; index < EVENTS; index++) event_seen[host][tag][index] = 1'b0;
+  endfunction
+
+  function automatic int unsigned percentile(int unsigned phase, int unsigned host,
+                                             int unsigned stage, real fraction);
+    longint unsigned seen = 0;
+    longint unsigned wanted = longint'(fraction * real'(stage_count[phase][host][stage]));
+    for (int bin = 0; bin < BINS; bin++) begin
+      seen += stage_bins[phase][host][stage][bin];
+      if (seen > wanted) return bin;
+    end
+    return BINS - 1;
+  endfunction
+
+  // Probe the bank arbiters and the channels
+`ifndef GX_TB_SMALL
+`ifndef GX_TB_LOOPBACK
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_probe
+    always @(posedge tb.clk) begin
+      if (active && tb.rst_n === 1'b1
+          && tb.u_dut.u_top.g_bank[bank].u_bank.u_queue.grant_valid === 1'b1) begin
+        automatic gx_remap_pkg::gx_rop_t op = tb.u_dut.u_top.g_bank[bank].u_bank.u_queue.grant_op;
+        if (op.source == gx_remap_pkg::GX_RSRC_NEW && op.kind == gx_remap_pkg::GX_ROP_READ) begin
+          stamp(op.host, op.tag, 1);
+        end
+        if (measuring && op.host < HOSTS) arbiter_grants[phase_now][bank][op.host]++;
+      end
+    end
+  end
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_chan_probe
+    always @(posedge tb.clk) begin
+      if (active && tb.rst_n === 1'b1) begin
+        for (int bank = 0; bank < BANKS; bank++) begin
+          if (tb.u_dut.u_top.g_chan[channel].u_chan.xq_valid[bank] === 1'b1) begin
+            automatic gx_xreq_t entry = tb.u_dut.u_top.g_chan[channel].u_chan.xq[bank];
+            if (entry.kind == GX_XQ_READ) stamp(entry.host, entry.tag, 2);
+          end
+        end
+        if (tb.u_dut.u_top.g_chan[channel].u_chan.read_issue === 1'b1) begin
+          automatic int unsigned tracker = tb.u_dut.u_top.g_chan[channel].u_chan.read_tracker;
+          tracker_host[channel][tracker] = tb.u_dut.u_top.g_chan[channel].u_chan.read_host;
+          tracker_tag[channel][tracker]  = tb.u_dut.u_top.g_chan[channel].u_chan.read_entry.tag;
+          if (measuring) begin
+            arbiter_grants[phase_now][BANKS+2*channel][tracker_host[channel][tracker]]++;
+          end
+        end
+        if (measuring && tb.u_dut.u_top.g_chan[channel].u_chan.write_issue === 1'b1) begin
+          arbiter_grants[phase_now][BANKS+2*channel+1][
+              tb.u_dut.u_top.g_chan[channel].u_chan.write_host]++;
+        end
+        if (tb.axi_req[channel].ar_valid === 1'b1 && tb.axi_rsp[channel].ar_ready === 1'b1
+            && tb.axi_req[channel].ar.id < CLASS_ID_FIRST) begin
+          automatic int unsigned tracker = tb.axi_req[channel].ar.id;
+          stamp(tracker_host[channel][tracker], tracker_tag[channel][tracker], 3);
+        end
+        if (tb.axi_rsp[channel].r_valid === 1'b1 && tb.axi_req[channel].r_ready === 1'b1
+            && tb.axi_rsp[channel].r.id < CLASS_ID_FIRST) begin
+          automatic int unsigned tracker = tb.axi_rsp[channel].r.id;
+          stamp(tracker_host[channel][tracker], tracker_tag[channel][tracker], 4);
+        end
+      end
+    end
+  end
+`endif
+`endif
+
   // Sample the ports as the block does, at every rising edge
   always @(posedge tb.clk) begin
     if (active && tb.rst_n === 1'b1) begin
@@ -144,6 +279,7 @@ module gx_test_isolation;
         if (tb.host_req_valid[host] === 1'b1) begin
           automatic location_t where;
           sent_at[host][tb.host_req[host].tag] = now;
+          stamp_request(host, tb.host_req[host].tag);
           void'(model.locate(host, tb.host_req[host].line_addr, where));
           sent_channel[host][tb.host_req[host].tag] = where.channel;
           if (host != AGGRESSOR) begin
@@ -155,6 +291,7 @@ module gx_test_isolation;
           automatic int unsigned tag = tb.host_rsp[host].tag;
           reads_done[host]++;
           latency_sum[host] += now - sent_at[host][tag];
+          count_stages(host, tag);
           if (host != AGGRESSOR) begin
             victim_reads_done[sent_channel[host][tag]]++;
             victim_latency_sum[sent_channel[host][tag]] += now - sent_at[host][tag];
@@ -342,6 +479,7 @@ module gx_test_isolation;
   // Count one window and keep its figures
   task automatic measure(int unsigned phase, int unsigned window);
     clear_counts();
+    phase_now = phase;
     note($sformatf("window of %0d cycles starts", window));
     measuring = 1'b1;
     env.cycles(window);
@@ -489,6 +627,8 @@ module gx_test_isolation;
            ));
     end
 
+    report_stages();
+
     // Class transfers in any 4,096-cycle window, at each share
     for (int unsigned channel = 0; channel < NEAR_CHANS; channel++) begin
       void'(expect_true(class_peak[1][channel][1] > 0,
@@ -519,6 +659,50 @@ module gx_test_isolation;
       end
     end
   endtask
+
+  // Print the stage latencies and the grants of every arbiter
+  function automatic void report_stages();
+    for (int phase = 0; phase < 2; phase++) begin
+      string label = (phase == BASELINE) ? "without the aggressor" : "with the aggressor";
+      for (int unsigned host = 0; host < HOSTS; host++) begin
+        string line = $sformatf(
+            "%s host %0d%s:", label, host, host == AGGRESSOR ? " (aggressor)" : ""
+        );
+        for (int stage = 0; stage < STAGES; stage++) begin
+          real mean = (stage_count[phase][host][stage] == 0) ? 0.0 :
+              real'(stage_sum[phase][host][stage]) / real'(stage_count[phase][host][stage]);
+          line = {
+            line,
+            $sformatf(
+                " %s mean %0.1f p99 %0d;",
+                STAGE_NAME[stage],
+                mean,
+                percentile(
+                    phase, host, stage, 0.99
+                )
+            )
+          };
+        end
+        note(line);
+      end
+      for (int arbiter = 0; arbiter < ARBITERS; arbiter++) begin
+        string line;
+        if (arbiter < BANKS) line = $sformatf("%s bank %0d grants by host:", label, arbiter);
+        else begin
+          line = $sformatf(
+              "%s channel %0d %s grants by host:",
+              label,
+              (arbiter - BANKS) / 2,
+              ((arbiter - BANKS) % 2 == 0) ? "read" : "write"
+          );
+        end
+        for (int unsigned host = 0; host < HOSTS; host++) begin
+          line = {line, $sformatf(" %0d", arbiter_grants[phase][arbiter][host])};
+        end
+        note(line);
+      end
+    end
+  endfunction
 
   task automatic run();
     setup_t setup;
