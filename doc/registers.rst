@@ -180,6 +180,11 @@ Register map
      - RW
      - 0x0000_0000
      - Automatic promotion and swaps
+   * - 0x007C
+     - ``RATE_BURST``
+     - RW
+     - 0x0000_0010
+     - Depth of the host rate counters
    * - 0x0080
      - ``CMD_PAGE``
      - RW
@@ -245,6 +250,11 @@ Register map
      - RC
      - 0x0000_0000
      - Hot-page samples dropped since the last read, saturating
+   * - 0x00B4
+     - ``RATE_WINDOW``
+     - RW
+     - 0x0000_0040
+     - Hold time of a host's rate after its queue empties
 
 .. list-table:: Per-host status registers, host h at 0x0200 + 0x10 * h
    :header-rows: 1
@@ -587,6 +597,16 @@ Base registers hold a channel page number, which is channel address bits 43:12.
    * - ``SAMPLE_DROPS.COUNT``
      - 31:0
      - Samples dropped since the last read, saturating at 2^32 - 1
+   * - ``RATE_BURST.BURST``
+     - 5:0
+     - B of *Channel sharing* in the interface specification. Each rate
+       counter stays within -B W and +B W grants' worth, where W is the sum
+       of the host weights. 0 turns the counters off, and the hosts are then
+       ranked by ``RATE_WINDOW`` alone.
+   * - ``RATE_WINDOW.CYCLES``
+     - 9:0
+     - A host stays within its rate at an arbiter for this many cycles after
+       its queue there was last empty. 0 turns the window off.
    * - ``HOST_THRESHOLD.BIN``
      - 4:0
      - Threshold bin of host h

@@ -91,6 +91,8 @@ module gx_csr_file
           WORD_SCAN_INTERVAL: read_data = DATA_W'(regs.scan_interval);
           WORD_SAMPLE_LOG2: read_data = DATA_W'(regs.sample_log2);
           WORD_POLICY_CTRL: read_data = DATA_W'({regs.swap_enable, regs.promote_enable});
+          WORD_RATE_BURST: read_data = DATA_W'(regs.rate_burst);
+          WORD_RATE_WINDOW: read_data = DATA_W'(regs.rate_window);
           WORD_CMD_PAGE: read_data = DATA_W'(arguments.page);
           WORD_CMD_TARGET: read_data = DATA_W'({arguments.tier, 5'd0, arguments.host});
           WORD_CMD_RESERVE: read_data = DATA_W'(arguments.reserve);
@@ -179,6 +181,14 @@ module gx_csr_file
           if (write_strobe[0]) begin
             regs_next.epoch_period_log2 = clamp_epoch_log2(write_data[4:0]);
           end
+        end
+        WORD_RATE_BURST: begin
+          regs_next.rate_burst =
+              GX_RATE_BURST_W'(merge_lanes(DATA_W'(regs.rate_burst), write_data, write_strobe));
+        end
+        WORD_RATE_WINDOW: begin
+          regs_next.rate_window =
+              GX_RATE_WINDOW_W'(merge_lanes(DATA_W'(regs.rate_window), write_data, write_strobe));
         end
         WORD_CREDIT_TIMEOUT: begin
           regs_next.credit_timeout = merge_lanes(regs.credit_timeout, write_data, write_strobe);

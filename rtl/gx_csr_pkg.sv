@@ -32,6 +32,7 @@ package gx_csr_pkg;
   localparam logic [WORD_W-1:0] WORD_SCAN_INTERVAL = 6'h1C;
   localparam logic [WORD_W-1:0] WORD_SAMPLE_LOG2 = 6'h1D;
   localparam logic [WORD_W-1:0] WORD_POLICY_CTRL = 6'h1E;
+  localparam logic [WORD_W-1:0] WORD_RATE_BURST = 6'h1F;
   localparam logic [WORD_W-1:0] WORD_CMD_PAGE = 6'h20;
   localparam logic [WORD_W-1:0] WORD_CMD_TARGET = 6'h21;
   localparam logic [WORD_W-1:0] WORD_CMD_RESERVE = 6'h22;
@@ -45,6 +46,7 @@ package gx_csr_pkg;
   localparam logic [WORD_W-1:0] WORD_FAULT_INFO_HI = 6'h2A;
   localparam logic [WORD_W-1:0] WORD_FAULT_LOST = 6'h2B;
   localparam logic [WORD_W-1:0] WORD_SAMPLE_DROPS = 6'h2C;
+  localparam logic [WORD_W-1:0] WORD_RATE_WINDOW = 6'h2D;
 
   // Per-host configuration words
   localparam logic [WORD_W-1:0] WORD_HOST_POOL_BASE = 6'h00;
@@ -104,7 +106,7 @@ package gx_csr_pkg;
         WORD_EPOCH_PERIOD_LOG2, WORD_CREDIT_TIMEOUT, WORD_SCAN_INTERVAL, WORD_SAMPLE_LOG2,
         WORD_POLICY_CTRL, WORD_CMD_PAGE, WORD_CMD_TARGET, WORD_CMD_RESERVE, WORD_CMD_CAP,
         WORD_CMD_BUDGET, WORD_CMD, WORD_QUEUE_STATUS, WORD_CPL, WORD_FAULT, WORD_FAULT_INFO_LO,
-        WORD_FAULT_INFO_HI, WORD_FAULT_LOST, WORD_SAMPLE_DROPS: begin
+        WORD_FAULT_INFO_HI, WORD_FAULT_LOST, WORD_SAMPLE_DROPS, WORD_RATE_BURST, WORD_RATE_WINDOW: begin
           result.region = REGION_GLOBAL;
         end
         default: begin

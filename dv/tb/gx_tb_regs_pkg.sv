@@ -31,6 +31,7 @@ package gx_tb_regs_pkg;
   localparam reg_addr_t SCAN_INTERVAL = 16'h0070;
   localparam reg_addr_t SAMPLE_LOG2 = 16'h0074;
   localparam reg_addr_t POLICY_CTRL = 16'h0078;
+  localparam reg_addr_t RATE_BURST = 16'h007C;
   localparam reg_addr_t CMD_PAGE = 16'h0080;
   localparam reg_addr_t CMD_TARGET = 16'h0084;
   localparam reg_addr_t CMD_RESERVE = 16'h0088;
@@ -44,6 +45,7 @@ package gx_tb_regs_pkg;
   localparam reg_addr_t FAULT_INFO_HI = 16'h00A8;
   localparam reg_addr_t FAULT_LOST = 16'h00AC;
   localparam reg_addr_t SAMPLE_DROPS = 16'h00B0;
+  localparam reg_addr_t RATE_WINDOW = 16'h00B4;
 
   // Per-host status, host h at 0x0200 + 0x10 * h
   localparam reg_addr_t HOST_STATUS_BASE = 16'h0200;
@@ -123,7 +125,7 @@ package gx_tb_regs_pkg;
   // Global registers with reset checks, then the histogram of every host of the build. Writes
   // leave read-only and read-count registers alone, so their write mask is empty. HOST_THRESHOLD
   // is not listed, because it does not reset to 0.
-  localparam int unsigned GLOBAL_CONFIG_REGS = 17;
+  localparam int unsigned GLOBAL_CONFIG_REGS = 19;
   localparam int unsigned CONFIG_REGS = GLOBAL_CONFIG_REGS + TB_HOSTS * GX_HIST_BINS;
 
   function automatic reg_info_t hist_info(int unsigned index);
@@ -155,6 +157,8 @@ package gx_tb_regs_pkg;
       14: return '{SAMPLE_LOG2, "SAMPLE_LOG2", 32'h0, 32'hF};
       15: return '{POLICY_CTRL, "POLICY_CTRL", 32'h0, 32'h3};
       16: return '{SAMPLE_DROPS, "SAMPLE_DROPS", 32'h0, 32'h0};
+      17: return '{RATE_BURST, "RATE_BURST", 32'h10, 32'h3F};
+      18: return '{RATE_WINDOW, "RATE_WINDOW", 32'h40, 32'h3FF};
       default: return hist_info(index);
     endcase
   endfunction
