@@ -101,6 +101,10 @@ module gx_bank_queue
 
   logic [HOSTS-1:0] new_ready;
   logic [HOSTS-1:0] host_request;
+  logic [HOSTS-1:0] tier_request;
+  logic [HOSTS-1:0] host_empty;
+  logic [HOSTS-1:0][1:0] rate_charge;
+  logic [HOSTS-1:0] in_rate;
   logic [HOSTS-1:0] host_grant;
   logic [HOST_INDEX_W-1:0] granted_host;
   logic host_grant_valid;
@@ -291,7 +295,48 @@ module gx_bank_queue
     end
   end
 
-  // Weighted round robin over hosts
+  // Charge every grant to its host
+  // An operation that writes a line costs the bank a write bubble as well, so
+  // it counts as two grants. Scanner visits are charged to no host and take
+  // their cycle from all of them.
+  always_comb begin
+    for (int host = 0; host < HOSTS; host++) begin
+      host_empty[host]  = !fifo_valid[host] && !internal_valid[host];
+      rate_charge[host] = '0;
+      if (grant_relock && relock_op.host == GX_HOST_W'(host)) begin
+        rate_charge[host] = 2'd2;
+      end
+      if (grant_mop && mop_head.host == GX_HOST_W'(host)) begin
+        rate_charge[host] = (mop_head.kind == GX_MOP_TOKEN) ? 2'd1 : 2'd2;
+      end
+      if (grant_host && granted_host == HOST_INDEX_W'(host)) begin
+        rate_charge[host] = (grant_op.kind == GX_ROP_FILL) ? 2'd2 : 2'd1;
+      end
+    end
+  end
+
+  gx_rate_tier #(
+      .HOSTS(HOSTS),
+      .WEIGHT_W(GX_WEIGHT_W),
+      .BURST_W(GX_RATE_BURST_W),
+      .WINDOW_W(GX_RATE_WINDOW_W),
+      .CHARGE_W(2)
+  ) u_rate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .weight(weight),
+      .burst(regs.rate_burst),
+      .window(regs.rate_window),
+      .offered(!grant_visit),
+      .charge(rate_charge),
+      .refund('0),
+      .empty(host_empty),
+      .request(host_request),
+      .in_rate(in_rate),
+      .tiered(tier_request)
+  );
+
+  // Weighted round robin over hosts, within the tier served
   // A replay, fill or parked retry is granted in the turn of its host, so a
   // host's misses come out of its own share of the bank.
   gx_wrr_arb #(
@@ -300,7 +345,7 @@ module gx_bank_queue
   ) u_host_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(host_request),
+      .request(tier_request),
       .weight(weight),
       .advance(grant_host),
       .grant(host_grant),
@@ -443,6 +488,10 @@ module gx_bank_queue
 
   a_dreq_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(dreq_valid));
+
+  a_tier_served_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_host && (host_request & in_rate) != '0 |-> in_rate[granted_host]);
 
   a_internal_granted_alone :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -90,11 +90,14 @@ module gx_chan
   logic [QUEUES-1:0] write_cand_charged;
   logic [SLOTS-1:0] held_waiting;
   logic [SLOTS-1:0] slot_aborted;
+  logic [SLOTS-1:0][HOST_W-1:0] slot_host;
   logic [HOSTS-1:0] hint;
   logic [TOKEN_COUNT_W-1:0] token_count;
   logic [HOSTS-1:0][GX_WEIGHT_W-1:0] weight;
   logic [HOSTS-1:0][8:0] tracker_min;
   logic [HOSTS-1:0][8:0] tracker_max;
+  logic [HOSTS-1:0] host_empty;
+  logic [HOSTS-1:0] read_in_rate;
 
   // Read selection and issue
   logic read_pick_valid;
@@ -200,6 +203,17 @@ module gx_chan
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_aborted
     assign slot_aborted[s] = slot_view[s].aborted;
+    assign slot_host[s] = HOST_W'(slot_view[s].host);
+  end
+
+  // Find hosts with no sub-queue entry
+  always_comb begin
+    for (int h = 0; h < HOSTS; h++) begin
+      host_empty[h] = 1'b1;
+      for (int b = 0; b < BANKS; b++) begin
+        host_empty[h] &= !head_valid[b*HOSTS+h];
+      end
+    end
   end
 
   // Keep one sub-queue per bank and host
@@ -307,9 +321,14 @@ module gx_chan
       .cand_charged(read_cand_charged),
       .cand_hash(read_cand_hash),
       .weight(weight),
+      .rate_burst(regs.rate_burst),
+      .rate_window(regs.rate_window),
       .load(read_load),
       .refund(read_refund),
       .charge(read_charge),
+      .offered(!class_read_issue || class_read_charge_valid),
+      .empty(host_empty),
+      .in_rate(read_in_rate),
       .pick_valid(read_pick_valid),
       .pick_queue(read_pick_queue),
       .pick_entry(read_pick_entry),
@@ -365,9 +384,16 @@ module gx_chan
       .cand_charged(write_cand_charged),
       .cand_hash(write_cand_hash),
       .weight(weight),
+      .rate_burst(regs.rate_burst),
+      .rate_window(regs.rate_window),
       .load(write_load),
       .refund(write_refund),
       .charge(write_charge),
+      .offered(!class_write_issue || class_write_charge_valid),
+      .empty(host_empty),
+      // verilator lint_off PINCONNECTEMPTY
+      .in_rate(),
+      // verilator lint_on PINCONNECTEMPTY
       .pick_valid(write_pick_valid),
       .pick_queue(write_pick_queue),
       .pick_entry(write_pick_entry),
@@ -516,6 +542,9 @@ module gx_chan
       .token_count(token_count),
       .slot_aborted(slot_aborted),
       .held_waiting(held_waiting),
+      .slot_host(slot_host),
+      .in_rate(read_in_rate),
+      .weight(weight),
       .ar_room(ar_room),
       .aw_room(aw_room),
       .w_room(w_room),

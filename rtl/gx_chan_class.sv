@@ -26,6 +26,11 @@ module gx_chan_class
     // Slot state
     input logic [CFG.slots-1:0] slot_aborted,
     input logic [CFG.slots-1:0] held_waiting,
+    input logic [CFG.slots-1:0][gx_log2(CFG.hosts)-1:0] slot_host,
+
+    // Hosts within their rate at the channel's read arbiter
+    input logic [CFG.hosts-1:0]                  in_rate,
+    input logic [CFG.hosts-1:0][GX_WEIGHT_W-1:0] weight,
 
     // Issue into the AXI queues
     input  logic                             ar_room,
@@ -63,6 +68,8 @@ module gx_chan_class
 );
 
   localparam int unsigned PORTS = CFG.banks + 2;
+  localparam int unsigned HOSTS = CFG.hosts;
+  localparam int unsigned TABLE_QUEUE_DEPTH = 2;
   localparam int unsigned MIGRATE_PORT = CFG.banks;
   localparam int unsigned PORT_W = $clog2(PORTS);
   localparam int unsigned HOST_W = gx_log2(CFG.hosts);
@@ -98,10 +105,22 @@ module gx_chan_class
     logic [GX_HOST_W-1:0] charge_host;
   } port_request_t;
 
+  typedef struct packed {
+    gx_ckind_e kind;
+    logic [GX_CADDR_W-1:0] caddr;
+    gx_src_unit_e unit;
+    logic [SOURCE_W-1:0] source;
+  } table_read_t;
+
   typedef enum logic {
     GROUP_TABLE = 1'b0,
     GROUP_COPY  = 1'b1
   } group_e;
+
+  typedef enum logic {
+    SOURCE_HOST = 1'b0,
+    SOURCE_LIST = 1'b1
+  } read_source_e;
 
   logic [CLASS-1:0] class_free;
   class_info_t class_info[CLASS];
@@ -109,7 +128,8 @@ module gx_chan_class
   logic [CLASS-1:0] b_failed;
   logic pending_read;
   logic pending_write;
-  group_e last_read_group;
+  group_e last_host_group;
+  read_source_e last_read_source;
   group_e last_write_group;
   logic drop_valid;
   logic [GX_SLOT_W-1:0] drop_slot;
@@ -127,12 +147,35 @@ module gx_chan_class
 
   logic [PORTS-1:0] table_port;
   logic [PORTS-1:0] table_read_request;
+  logic [PORTS-1:0] queue_request;
+  logic [PORTS-1:0] list_read_request;
+  logic [PORTS-1:0] queue_grant;
+  logic [PORT_W-1:0] queue_port;
+  logic queue_port_valid;
+  logic [HOST_W-1:0] queue_port_host;
+  logic [HOSTS-1:0] queue_room;
+  logic [HOSTS-1:0] queue_push;
+  logic [HOSTS-1:0] queue_valid;
+  logic [HOSTS-1:0] queue_pop;
+  table_read_t [HOSTS-1:0] queue_head;
+  table_read_t queue_in;
+  logic [HOST_W-1:0] token_host;
+  logic [HOSTS-1:0] host_table;
+  logic [HOSTS-1:0] host_copy;
+  logic [HOSTS-1:0] host_request;
+  logic [HOSTS-1:0] host_upper;
+  logic [HOSTS-1:0] host_tiered;
+  logic [HOSTS-1:0] host_grant;
+  logic [HOST_W-1:0] host_pick;
+  logic host_pick_valid;
+  logic host_pick_copy;
+  logic [HOST_W-1:0] copy_write_host;
   logic [PORTS-1:0] table_write_request;
   logic [PORTS-1:0] read_grant;
   logic [PORT_W-1:0] read_port;
   logic read_port_valid;
   logic [PORTS-1:0] write_grant;
-  port_request_t read_request;
+  table_read_t read_request;
   port_request_t write_request;
   logic [GX_DATA_W-1:0] write_port_data;
   logic [PORT_W-1:0] write_port;
@@ -149,8 +192,10 @@ module gx_chan_class
 
   logic read_gate;
   logic copy_read_request;
-  logic table_read_ok;
   logic copy_read_ok;
+  logic list_read_ok;
+  logic read_pick_host;
+  logic read_pick_list;
   logic read_pick_copy;
   logic read_pick_table;
   logic [CLASS_W-1:0] read_class;
@@ -232,20 +277,81 @@ module gx_chan_class
   assign copy_write_request = creq_valid[MIGRATE_PORT]
       && creq[MIGRATE_PORT].kind == GX_CLS_COPY_WRITE;
 
+  // Split reads charged to a host from list reads
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      queue_request[p] = table_read_request[p] && creq[p].charge_valid
+          && queue_room[HOST_W'(creq[p].charge_host)];
+      list_read_request[p] = table_read_request[p] && !creq[p].charge_valid;
+    end
+  end
+
+  // Move one charged table read a cycle into its host's queue
+  gx_rr_arb #(
+      .N(PORTS)
+  ) u_queue_port_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(queue_request),
+      .advance(queue_port_valid),
+      .grant(queue_grant),
+      .grant_index(queue_port),
+      .grant_valid(queue_port_valid)
+  );
+
+  always_comb begin
+    queue_in = '0;
+    queue_port_host = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (queue_port == PORT_W'(p)) begin
+        queue_in = '{
+            kind: creq[p].kind,
+            caddr: creq[p].caddr,
+            unit: creq[p].unit,
+            source: creq[p].source
+        };
+        queue_port_host = HOST_W'(creq[p].charge_host);
+      end
+    end
+    for (int h = 0; h < HOSTS; h++) begin
+      queue_push[h] = queue_port_valid && queue_port_host == HOST_W'(h);
+    end
+  end
+
+  for (genvar h = 0; h < HOSTS; h++) begin : g_table_queue
+    gx_fifo #(
+        .T(table_read_t),
+        .DEPTH(TABLE_QUEUE_DEPTH)
+    ) u_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push_valid(queue_push[h]),
+        .push_ready(queue_room[h]),
+        .push_data(queue_in),
+        .pop_valid(queue_valid[h]),
+        .pop_ready(queue_pop[h]),
+        .pop_data(queue_head[h]),
+        // verilator lint_off PINCONNECTEMPTY
+        .count()
+        // verilator lint_on PINCONNECTEMPTY
+    );
+  end
+
   // Select the granted port requests
   always_comb begin
     read_request = '0;
     write_request = '0;
     write_port_data = '0;
+    if (!read_pick_list) begin
+      read_request = queue_head[host_pick];
+    end
     for (int p = 0; p < PORTS; p++) begin
-      if (read_port == PORT_W'(p)) begin
+      if (read_port == PORT_W'(p) && read_pick_list) begin
         read_request = '{
             kind: creq[p].kind,
             caddr: creq[p].caddr,
             unit: creq[p].unit,
-            source: creq[p].source,
-            charge_valid: creq[p].charge_valid,
-            charge_host: creq[p].charge_host
+            source: creq[p].source
         };
       end
       if (write_port == PORT_W'(p)) begin
@@ -267,8 +373,8 @@ module gx_chan_class
   ) u_read_port_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(table_read_request),
-      .advance(read_issue && read_pick_table),
+      .request(list_read_request),
+      .advance(read_issue && read_pick_list),
       .grant(read_grant),
       .grant_index(read_port),
       .grant_valid(read_port_valid)
@@ -314,31 +420,72 @@ module gx_chan_class
     end
   end
 
-  assign table_any = (class_free[TABLE-1:0] != '0);
-  assign table_two = table_any && (table_low != table_high);
-  assign copy_any = (class_free[CLASS-1:TABLE] != '0);
-  assign copy_two = copy_any && (copy_low != copy_high);
+  assign table_any  = (class_free[TABLE-1:0] != '0);
+  assign table_two  = table_any && (table_low != table_high);
+  assign copy_any   = (class_free[CLASS-1:TABLE] != '0);
+  assign copy_two   = copy_any && (copy_low != copy_high);
+
+  // Pick the host of the next charged class read
+  // Each host's table reads and the copy reads of its pages are ranked by the
+  // tiers of the channel's read arbiter. A copy of a line with a held write
+  // goes first within its host's grant only, so a host that writes to its
+  // migrating lines cannot hold off the table reads of others.
+  assign token_host = slot_host[SLOT_INDEX_W'(token_head.slot)];
+
+  always_comb begin
+    for (int h = 0; h < HOSTS; h++) begin
+      host_table[h]   = queue_valid[h] && table_any;
+      host_copy[h]    = copy_read_ok && token_host == HOST_W'(h);
+      host_request[h] = host_table[h] || host_copy[h];
+    end
+  end
+
+  assign host_upper  = host_request & in_rate;
+  assign host_tiered = (host_upper != '0) ? host_upper : host_request;
+
+  gx_wrr_arb #(
+      .N(HOSTS),
+      .WEIGHT_W(GX_WEIGHT_W)
+  ) u_host_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(host_tiered),
+      .weight(weight),
+      .advance(read_issue && read_pick_host),
+      .grant(host_grant),
+      .grant_index(host_pick),
+      .grant_valid(host_pick_valid)
+  );
+
+  assign host_pick_copy = host_copy[host_pick] && (!host_table[host_pick]
+      || held_waiting[SLOT_INDEX_W'(token_head.slot)] || last_host_group == GROUP_TABLE);
 
   // Arbitrate class reads
-  // Table and copy traffic alternate, and a copy read of a slot with a held
-  // write waiting goes first, so a held write never waits behind table reads.
-  // One class transfer per direction waits for acceptance at a time, because
-  // the limiter pays for it only then. Reads also stop while a write response
-  // has waited too long, since read data takes the broadcast first.
+  // Reads charged to hosts and list reads alternate. One class transfer per
+  // direction waits for acceptance at a time, because the limiter pays for it
+  // only then. Reads also stop while a write response has waited too long,
+  // since read data takes the broadcast first.
   assign read_gate = read_allow && !pending_read && ar_room && (starve_count != STARVE_LIMIT);
-  assign table_read_ok = read_port_valid && table_any;
   assign copy_read_ok = copy_read_request && copy_any;
-  assign read_pick_copy = copy_read_ok
-      && (!table_read_ok || held_waiting[SLOT_INDEX_W'(token_head.slot)] || last_read_group == GROUP_TABLE);
-  assign read_pick_table = table_read_ok && !read_pick_copy;
-  assign read_issue = read_gate && (read_pick_copy || read_pick_table);
+  assign list_read_ok = read_port_valid && table_any;
+  assign read_pick_host = host_pick_valid && (!list_read_ok || last_read_source == SOURCE_LIST);
+  assign read_pick_list = list_read_ok && !read_pick_host;
+  assign read_pick_copy = read_pick_host && host_pick_copy;
+  assign read_pick_table = read_pick_list || (read_pick_host && !host_pick_copy);
+  assign read_issue = read_gate && (read_pick_host || read_pick_list);
   assign read_class = read_pick_copy ? copy_low : table_low;
   assign read_tracker = TRACKER_W'(POOL) + TRACKER_W'(read_class);
   assign read_caddr = read_pick_copy ? token_head.caddr : read_request.caddr;
   assign token_pop = (read_issue && read_pick_copy) || token_drop;
 
-  assign read_charge_valid = read_issue && read_pick_table && read_request.charge_valid;
-  assign read_charge_host = HOST_W'(read_request.charge_host);
+  always_comb begin
+    for (int h = 0; h < HOSTS; h++) begin
+      queue_pop[h] = read_issue && read_pick_host && !host_pick_copy && host_pick == HOST_W'(h);
+    end
+  end
+
+  assign read_charge_valid = read_issue && read_pick_host;
+  assign read_charge_host = host_pick;
 
   // Arbitrate class writes
   // Reads take the lowest free tracker of a group and writes the highest, so
@@ -355,13 +502,16 @@ module gx_chan_class
   assign write_caddr = write_pick_copy ? creq[MIGRATE_PORT].caddr : write_request.caddr;
   assign write_data = write_pick_copy ? creq[MIGRATE_PORT].data : write_port_data;
 
-  assign write_charge_valid = write_issue && write_pick_table && write_request.charge_valid;
-  assign write_charge_host = HOST_W'(write_request.charge_host);
+  // Charge copy writes to the host of their page
+  assign copy_write_host = slot_host[SLOT_INDEX_W'(creq[MIGRATE_PORT].source[GX_LINE_W+:GX_SLOT_W])];
+  assign write_charge_valid = write_issue && (write_pick_copy || write_request.charge_valid);
+  assign write_charge_host = write_pick_copy ? copy_write_host : HOST_W'(write_request.charge_host);
 
   // Accept the granted port requests
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      creq_ready[p] = (read_issue && read_pick_table && read_port == PORT_W'(p))
+      creq_ready[p] = (queue_port_valid && queue_port == PORT_W'(p))
+          || (read_issue && read_pick_list && read_port == PORT_W'(p))
           || (write_issue && write_pick_table && write_port == PORT_W'(p))
           || (write_issue && write_pick_copy && p == MIGRATE_PORT);
     end
@@ -393,7 +543,8 @@ module gx_chan_class
       b_failed <= '0;
       pending_read <= 1'b0;
       pending_write <= 1'b0;
-      last_read_group <= GROUP_TABLE;
+      last_host_group <= GROUP_TABLE;
+      last_read_source <= SOURCE_HOST;
       last_write_group <= GROUP_TABLE;
       drop_valid <= 1'b0;
       drop_slot <= '0;
@@ -418,7 +569,10 @@ module gx_chan_class
 
       if (read_issue) begin
         pending_read <= 1'b1;
-        last_read_group <= read_pick_copy ? GROUP_COPY : GROUP_TABLE;
+        last_read_source <= read_pick_list ? SOURCE_LIST : SOURCE_HOST;
+        if (read_pick_host) begin
+          last_host_group <= host_pick_copy ? GROUP_COPY : GROUP_TABLE;
+        end
       end else if (ar_transfer) begin
         pending_read <= 1'b0;
       end
@@ -543,7 +697,20 @@ module gx_chan_class
 
   a_read_port_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    read_issue && read_pick_table |-> read_grant[read_port]);
+    read_issue && read_pick_list |-> read_grant[read_port]);
+
+  a_host_tier_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_issue && read_pick_host && host_upper != '0 |-> in_rate[host_pick]);
+
+  a_queue_port_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_port_valid |-> queue_grant[queue_port]);
+
+  a_host_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) host_pick_valid |-> host_grant[host_pick]);
+
+  a_queue_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_push & ~queue_room) == '0);
 
   a_write_port_granted :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -16,12 +16,19 @@ module gx_chan_select
     input logic     [CFG.banks*CFG.hosts-1:0]             cand_charged,
     input logic     [CFG.banks*CFG.hosts-1:0][HASH_W-1:0] cand_hash,
 
-    input logic [CFG.hosts-1:0][GX_WEIGHT_W-1:0] weight,
+    input logic [       CFG.hosts-1:0][GX_WEIGHT_W-1:0] weight,
+    input logic [ GX_RATE_BURST_W-1:0]                  rate_burst,
+    input logic [GX_RATE_WINDOW_W-1:0]                  rate_window,
 
     // The pick was loaded into the issue stage
     input logic load,
     input logic [CFG.hosts-1:0] refund,
     input logic [CFG.hosts-1:0] charge,
+    // The cycle was offered to hosts, and hosts with nothing queued
+    input logic offered,
+    input logic [CFG.hosts-1:0] empty,
+
+    output logic [CFG.hosts-1:0] in_rate,
 
     output logic                                        pick_valid,
     output logic     [gx_log2(CFG.banks*CFG.hosts)-1:0] pick_queue,
@@ -42,6 +49,8 @@ module gx_chan_select
   logic [HOSTS-1:0][BANK_W-1:0] bank_pointer;
   logic [HOSTS-1:0][BANK_W-1:0] bank_pick;
   logic [HOSTS-1:0] host_eligible;
+  logic [HOSTS-1:0] tier_eligible;
+  logic [HOSTS-1:0][1:0] rate_charge;
   logic [HOSTS-1:0] host_costly;
   gx_xreq_t [HOSTS-1:0] host_entry;
   logic [HOSTS-1:0][HASH_W-1:0] host_hash;
@@ -95,7 +104,36 @@ module gx_chan_select
     end
   end
 
-  // Arbitrate between hosts
+  // Charge the grant and the class work of each host
+  always_comb begin
+    for (int h = 0; h < HOSTS; h++) begin
+      rate_charge[h] = 2'(load && grant_onehot[h] && host_costly[h]) + 2'(charge[h]);
+    end
+  end
+
+  // Rank hosts by their rate
+  gx_rate_tier #(
+      .HOSTS(HOSTS),
+      .WEIGHT_W(GX_WEIGHT_W),
+      .BURST_W(GX_RATE_BURST_W),
+      .WINDOW_W(GX_RATE_WINDOW_W),
+      .CHARGE_W(2)
+  ) u_rate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .weight(weight),
+      .burst(rate_burst),
+      .window(rate_window),
+      .offered(offered),
+      .charge(rate_charge),
+      .refund(refund),
+      .empty(empty),
+      .request(host_eligible),
+      .in_rate(in_rate),
+      .tiered(tier_eligible)
+  );
+
+  // Arbitrate between the hosts of the tier served
   gx_chan_wdrr #(
       .HOSTS(HOSTS),
       .WEIGHT_W(GX_WEIGHT_W),
@@ -103,11 +141,10 @@ module gx_chan_select
   ) u_wdrr (
       .clk(clk),
       .rst_n(rst_n),
-      .eligible(host_eligible),
+      .eligible(tier_eligible),
       .weight(weight),
       .load(load),
       .costly(host_costly),
-      .refund(refund),
       .charge(charge),
       .grant_valid(grant_valid),
       .grant_host(grant_host),
@@ -149,8 +186,12 @@ module gx_chan_select
   a_load_picked :
   assert property (@(posedge clk) disable iff (!rst_n) load |-> pick_valid);
 
+  a_tier_served_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid && (host_eligible & in_rate) != '0 |-> in_rate[grant_host]);
+
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({cand_valid, load}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({cand_valid, load, offered}));
 `endif
 
 endmodule

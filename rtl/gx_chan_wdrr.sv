@@ -15,8 +15,7 @@ module gx_chan_wdrr #(
     input logic load,
     // The candidate of each host costs one line if it is granted
     input logic [HOSTS-1:0] costly,
-    // Returned and extra charges, one line each
-    input logic [HOSTS-1:0] refund,
+    // Extra charges, one line each
     input logic [HOSTS-1:0] charge,
 
     output logic                                       grant_valid,
@@ -27,7 +26,7 @@ module gx_chan_wdrr #(
   localparam int unsigned HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam int unsigned WIDE_W = CREDIT_W + 2;
   localparam int CREDIT_MIN = -(2 ** (CREDIT_W - 1));
-  localparam int unsigned DELTAS = 4;
+  localparam int unsigned DELTAS = 3;
 
   typedef logic signed [CREDIT_W-1:0] credit_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
@@ -37,7 +36,6 @@ module gx_chan_wdrr #(
   credit_t kept_credit[HOSTS][DELTAS];
   credit_t turned_credit[HOSTS][DELTAS];
   logic [HOSTS-1:0] pending_charge;
-  logic [HOSTS-1:0] pending_refund;
   logic [HOSTS-1:0] pending_extra;
   logic [HOSTS-1:0] at_least_zero;
   logic [HOSTS-1:0] above_zero;
@@ -74,30 +72,22 @@ module gx_chan_wdrr #(
     end
   end
 
-  // Read each credit as corrected by last cycle's grant and cancel
-  // The grant and a cancel are known late in the cycle, so they are applied
-  // a cycle later and meanwhile taken into account here. An extra charge is
-  // applied a cycle later too, and only then seen.
+  // Read each credit as corrected by last cycle's grant
+  // The grant is known late in the cycle, so it is applied a cycle later and
+  // meanwhile taken into account here. An extra charge is applied a cycle
+  // later too, and only then seen. A grant cancelled later keeps its cost, so
+  // that the turn it used is not given again.
   always_comb begin
     for (int h = 0; h < HOSTS; h++) begin
       wide_t topped;
       topped = wide_t'(credit[h]) + wide_t'(quantum[h]);
-      case ({
-        pending_refund[h], pending_charge[h]
-      })
-        2'b01: begin
-          positive[h]  = above_one[h];
-          renewable[h] = (topped > 1);
-        end
-        2'b10: begin
-          positive[h]  = at_least_zero[h];
-          renewable[h] = (topped > -1);
-        end
-        default: begin
-          positive[h]  = above_zero[h];
-          renewable[h] = (topped > 0);
-        end
-      endcase
+      if (pending_charge[h]) begin
+        positive[h]  = above_one[h];
+        renewable[h] = (topped > 1);
+      end else begin
+        positive[h]  = above_zero[h];
+        renewable[h] = (topped > 0);
+      end
     end
   end
 
@@ -134,7 +124,7 @@ module gx_chan_wdrr #(
   // Precompute every credit a host can end the cycle with
   always_comb begin
     for (int h = 0; h < HOSTS; h++) begin
-      delta[h] = 2'd2 + 2'(pending_refund[h]) - 2'(pending_charge[h]) - 2'(pending_extra[h]);
+      delta[h] = 2'd2 - 2'(pending_charge[h]) - 2'(pending_extra[h]);
       for (int d = 0; d < DELTAS; d++) begin
         wide_t kept;
         wide_t turned;
@@ -156,7 +146,6 @@ module gx_chan_wdrr #(
     if (!rst_n) begin
       current <= '0;
       pending_charge <= '0;
-      pending_refund <= '0;
       pending_extra <= '0;
       above_one <= '0;
       above_zero <= '0;
@@ -175,7 +164,6 @@ module gx_chan_wdrr #(
         {above_one[h], above_zero[h], at_least_zero[h]} <= starts ?
             turned_flags[h][delta[h]] : kept_flags[h][delta[h]];
         pending_charge[h] <= load && grant_host == HOST_W'(h) && costly[h];
-        pending_refund[h] <= refund[h];
         pending_extra[h] <= charge[h];
       end
     end
@@ -204,9 +192,7 @@ module gx_chan_wdrr #(
   assert property (@(posedge clk) disable iff (!rst_n) load |-> grant_valid);
 
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {eligible, load, refund, charge}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({eligible, load, charge}));
 `endif
 
 endmodule

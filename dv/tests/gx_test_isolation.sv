@@ -218,6 +218,14 @@ module gx_test_isolation;
     return BINS - 1;
   endfunction
 
+  // Count the cycles a host waits at an arbiter, and those it waits within its rate
+  function automatic void count_tier(int unsigned arbiter, int unsigned host, logic waiting,
+                                     logic upper);
+    if (waiting !== 1'b1) return;
+    waiting_cycles[phase_now][arbiter][host]++;
+    if (upper === 1'b1) upper_cycles[phase_now][arbiter][host]++;
+  endfunction
+
   // Probe the bank arbiters and the channels
 `ifndef GX_TB_SMALL
 `ifndef GX_TB_LOOPBACK
@@ -230,6 +238,12 @@ module gx_test_isolation;
           stamp(op.host, op.tag, 1);
         end
         if (measuring && op.host < HOSTS) arbiter_grants[phase_now][bank][op.host]++;
+      end
+      if (measuring && tb.rst_n === 1'b1) begin
+        for (int host = 0; host < HOSTS; host++) begin
+          count_tier(bank, host, tb.u_dut.u_top.g_bank[bank].u_bank.u_queue.host_request[host],
+                     tb.u_dut.u_top.g_bank[bank].u_bank.u_queue.in_rate[host]);
+        end
       end
     end
   end
@@ -254,6 +268,16 @@ module gx_test_isolation;
         if (measuring && tb.u_dut.u_top.g_chan[channel].u_chan.write_issue === 1'b1) begin
           arbiter_grants[phase_now][BANKS+2*channel+1][
               tb.u_dut.u_top.g_chan[channel].u_chan.write_host]++;
+        end
+        if (measuring) begin
+          for (int host = 0; host < HOSTS; host++) begin
+            count_tier(BANKS + 2 * channel, host,
+                       tb.u_dut.u_top.g_chan[channel].u_chan.u_read_select.host_eligible[host],
+                       tb.u_dut.u_top.g_chan[channel].u_chan.u_read_select.in_rate[host]);
+            count_tier(BANKS + 2 * channel + 1, host,
+                       tb.u_dut.u_top.g_chan[channel].u_chan.u_write_select.host_eligible[host],
+                       tb.u_dut.u_top.g_chan[channel].u_chan.u_write_select.in_rate[host]);
+          end
         end
         if (tb.axi_req[channel].ar_valid === 1'b1 && tb.axi_rsp[channel].ar_ready === 1'b1
             && tb.axi_req[channel].ar.id < CLASS_ID_FIRST) begin
@@ -699,6 +723,17 @@ module gx_test_isolation;
         for (int unsigned host = 0; host < HOSTS; host++) begin
           line = {line, $sformatf(" %0d", arbiter_grants[phase][arbiter][host])};
         end
+        line = {line, ", waiting cycles within rate by host:"};
+        for (int unsigned host = 0; host < HOSTS; host++) begin
+          line = {
+            line,
+            (waiting_cycles[phase][arbiter][host] == 0) ? " -" : $sformatf(
+                " %0.0f%%",
+                100.0 * real'(upper_cycles[phase][arbiter][host])
+                  / real'(waiting_cycles[phase][arbiter][host])
+            )
+          };
+        end
         note(line);
       end
     end
@@ -707,6 +742,7 @@ module gx_test_isolation;
   task automatic run();
     setup_t setup;
     int unsigned window = CI_WINDOW;
+    int unsigned rate_value;
     active = 1'b1;
     void'($value$plusargs("window=%d", window));
     env.cycles(1);
@@ -719,6 +755,8 @@ module gx_test_isolation;
     setup = isolation_setup();
     tb.reset_block();
     env.configure(setup);
+    if ($value$plusargs("rate_burst=%d", rate_value)) env.reg_write(RATE_BURST, rate_value);
+    if ($value$plusargs("rate_window=%d", rate_value)) env.reg_write(RATE_WINDOW, rate_value);
 
     // Place the victims' pages, then return to the default share
     place_victims();

@@ -14,6 +14,8 @@ module tb;
   localparam int SLOTS = CFG.slots;
   localparam int DEPTH = CFG.xq_depth;
   localparam int POOL = CFG.trackers - CFG.table_trackers - CFG.copy_trackers;
+  // Constant term of the grant bound T(h) of Channel sharing
+  localparam int RATE_LAG = 2;
   localparam int WINDOW = 4096;
   localparam int PACING_WINDOW = 512;
   localparam int WDB_ENTRIES = 64;
@@ -201,7 +203,7 @@ module tb;
 
   task automatic fail(string text);
     failures++;
-    if (failures <= 40) begin
+    if (failures - phase_failures <= 40) begin
       $display("%0t ERROR %s", $time, text);
     end
   endtask
@@ -301,9 +303,17 @@ module tb;
 
   // Settings that every phase starts from
   task automatic default_settings();
+    int rate_value;
     regs = '0;
     regs.enable = 1'b1;
     regs.class_share = 13'd512;
+    regs.rate_burst = GX_RATE_BURST_W'(16);
+    regs.rate_window = GX_RATE_WINDOW_W'(64);
+    if ($value$plusargs("rate_burst=%d", rate_value))
+      regs.rate_burst = GX_RATE_BURST_W'(rate_value);
+    if ($value$plusargs("rate_window=%d", rate_value)) begin
+      regs.rate_window = GX_RATE_WINDOW_W'(rate_value);
+    end
     for (int h = 0; h < GX_MAX_HOSTS; h++) begin
       regs.host[h].weight = 8'd1;
     end
@@ -1302,16 +1312,23 @@ module tb;
     return (regs.host[host].weight == '0) ? 1 : int'(regs.host[host].weight);
   endfunction
 
-  // Longest wait between two read grants of a backlogged host
+  // Longest wait between two read grants of a backlogged host, T(h) of Channel sharing
   function automatic int grant_bound(int unsigned host);
     int others;
+    int total;
+    int burst;
+    int climb;
     others = 0;
+    total  = 0;
     for (int i = 0; i < HOSTS; i++) begin
+      total += quantum(i);
       if (i != int'(host)) begin
         others += quantum(i);
       end
     end
-    return (4096 * (1 + others) + 4095 + share) / (4096 - share);
+    burst = (regs.rate_burst == '0) ? 1 : int'(regs.rate_burst);
+    climb = ((burst + 1) * total + quantum(host) - 1) / quantum(host);
+    return (4096 * (climb + RATE_LAG + others) + 4095 + share) / (4096 - share);
   endfunction
 
   // Endless reads of fresh lines
