@@ -1,22 +1,22 @@
 // Proof properties bound into the design for simulation
 
-bind gx_chan_wdrr gx_wdrr_props #(
-    .HOSTS(HOSTS),
-    .WEIGHT_W(WEIGHT_W)
+bind gx_chan_select gx_wdrr_props #(
+    .HOSTS(CFG.hosts),
+    .WEIGHT_W(GX_WEIGHT_W)
 ) u_wdrr_props (
     .clk(clk),
     .rst_n(rst_n),
-    .eligible(eligible),
+    .eligible(host_eligible),
     .weight(weight),
     .load(load),
-    .costly(costly),
-    .refund(refund),
+    .costly(host_costly),
     .charge(charge),
     .grant_valid(grant_valid),
     .grant_host(grant_host),
-    .turn(turn),
-    .next_host(next_host),
-    .credit_nonnegative(at_least_zero),
+    .turn(u_wdrr.turn),
+    .next_host(u_wdrr.next_host),
+    .credit_nonnegative(u_wdrr.at_least_zero),
+    .burst(rate_burst),
     .share('0)
 );
 

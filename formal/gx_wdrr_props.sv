@@ -7,7 +7,9 @@ module gx_wdrr_props #(
     parameter int unsigned RUN_W = 24,
     // Excuse a wait in which a grant is held back, for use where the class
     // transfers that hold grants back are not seen
-    parameter bit HOLD_EXCUSES = 1'b1
+    parameter bit HOLD_EXCUSES = 1'b1,
+    // Cycles of the bound beyond the climb and the other hosts' quanta
+    parameter int unsigned RATE_LAG = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,7 +19,6 @@ module gx_wdrr_props #(
     input logic [                          HOSTS-1:0][WEIGHT_W-1:0] weight,
     input logic                                                     load,
     input logic [                          HOSTS-1:0]               costly,
-    input logic [                          HOSTS-1:0]               refund,
     input logic [                          HOSTS-1:0]               charge,
     input logic                                                     grant_valid,
     input logic [(HOSTS > 1 ? $clog2(HOSTS) : 1)-1:0]               grant_host,
@@ -27,7 +28,9 @@ module gx_wdrr_props #(
     input logic [(HOSTS > 1 ? $clog2(HOSTS) : 1)-1:0] next_host,
     input logic [                          HOSTS-1:0] credit_nonnegative,
 
-    // Class share of the channel, in transfers per 4,096 cycles
+    // Rate counter depth, and the class share of the channel in transfers per
+    // 4,096 cycles
+    input logic [        5:0] burst,
     input logic [SHARE_W-1:0] share
 );
 
@@ -51,6 +54,8 @@ module gx_wdrr_props #(
   logic [SHARE_W-1:0] share_seen;
   logic held;
   logic [HOSTS-1:0][SUM_W-1:0] others;
+  logic [SUM_W-1:0] total;
+  logic [HOSTS-1:0][SUM_W+6:0] climb;
   logic [HOSTS-1:0] waiting;
   logic [HOSTS-1:0][RUN_W-1:0] run;
   logic [HOSTS-1:0][RUN_W-1:0] run_now;
@@ -74,13 +79,13 @@ module gx_wdrr_props #(
   end
 
   // Mark hosts that may hold more than one quantum
-  // A refund, a grant that cost nothing or a new weight can leave a host
-  // with extra credit until its next turn starts from the quantum.
+  // A grant that cost nothing or a new weight can leave a host with extra
+  // credit until its next turn starts from the quantum. A refund returns the
+  // rate charge only, so it leaves the turn as it was.
   always_comb begin
     for (int h = 0; h < HOSTS; h++) begin
       weight_moved[h] = weight[h] != weight_seen[h];
-      dirty_next[h] = (dirty[h] && !starts[h]) || refund[h] || weight_moved[h]
-          || (granted[h] && !costly[h]);
+      dirty_next[h]   = (dirty[h] && !starts[h]) || weight_moved[h] || (granted[h] && !costly[h]);
     end
   end
 
@@ -105,6 +110,7 @@ module gx_wdrr_props #(
 
   // Sum the weights of the other hosts, a weight of 0 counting as 1
   always_comb begin
+    total = '0;
     for (int h = 0; h < HOSTS; h++) begin
       others[h] = '0;
       for (int i = 0; i < HOSTS; i++) begin
@@ -112,18 +118,32 @@ module gx_wdrr_props #(
           others[h] += (weight[i] == '0) ? SUM_W'(1) : SUM_W'(weight[i]);
         end
       end
+      total += (weight[h] == '0) ? SUM_W'(1) : SUM_W'(weight[h]);
+    end
+  end
+
+  // Offered cycles a host at the floor of its counter needs to reach the sum
+  always_comb begin
+    for (int h = 0; h < HOSTS; h++) begin
+      logic [SUM_W+6:0] depth;
+      logic [SUM_W+6:0] quantum;
+      depth = (SUM_W + 7)'((burst == '0) ? 6'd2 : 7'(burst) + 7'd1) * (SUM_W + 7)'(total);
+      quantum = (weight[h] == '0) ? (SUM_W + 7)'(1) : (SUM_W + 7)'(weight[h]);
+      climb[h] = (depth + quantum - (SUM_W + 7)'(1)) / quantum;
     end
   end
 
   // Bound of the specification, compared without a divide
   // A run of r cycles without a grant is within T when (r + 1) * (4096 - s)
-  // is at most 4096 * (1 + sum) + 4095 + s. The product r * (4096 - s) is
-  // summed one term per cycle of the run.
+  // is at most 4096 * Y + 4095 + s, where Y is the climb, the other hosts'
+  // quanta and the lag. The product r * (4096 - s) is summed one term per
+  // cycle of the run.
   assign denominator = wide_t'(WINDOW) - wide_t'(share);
 
   always_comb begin
     for (int h = 0; h < HOSTS; h++) begin
-      numerator[h] = (wide_t'(others[h]) << 12) + wide_t'(2 * WINDOW - 1) + wide_t'(share);
+      numerator[h] = ((wide_t'(others[h]) + wide_t'(climb[h]) + wide_t'(RATE_LAG)) << 12)
+          + wide_t'(WINDOW - 1) + wide_t'(share);
     end
   end
 
