@@ -165,3 +165,74 @@ yet.
      - Every read reserves an entry in its host's read-return buffer before it
        is translated, and the tracker is freed when the data moves there.
      - ``gx_top_review_*``, ``gx_top_flush_*``
+
+Guaranteed-rate arbitration
+---------------------------
+
+The specification of the rate counters, the per-host table-read queues and the
+grant bound was reviewed before the arbitration was built. These rows concern
+the arbiters and the class queue. Rows G2 and G6 to G10 belong to the remap
+bank, the host ports, the hot-page tracker and the copy path, and are not
+listed here.
+
+.. list-table:: Review findings on guaranteed-rate arbitration
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - Copies of lines with a held write go ahead of all class traffic. An
+       aggressor that writes to every line of its pages while they are demoted
+       keeps about 21 held-write copies in flight, fills every class read slot
+       of a near channel and stops the victims' table reads there for as long
+       as the demotions last.
+     - High
+     - The class picks the host of its next charged read by the two tiers,
+       over that host's table reads and the copy reads of its pages. A
+       held-write copy goes first only within its own host's pick.
+     - ``gx_chan_tb``, *Open* for a top-level run of the case
+   * - G3
+     - A class transfer or write bubble that is charged to a host is also
+       taken out of the offered cycles, so the charge never raises another
+       host's share. Two backlogged hosts of weight 1, one with its page
+       copied, split the channel as if nothing were charged.
+     - Medium
+     - A charged class transfer or bubble leaves its cycle offered, so every
+       host gains in it and the charge takes the place of a grant.
+     - ``gx_rate_tier_tb``, ``gx_chan_tb``
+   * - G4
+     - The bank arbiters keep the same counters, but T(h) counts only class
+       cycles. Their unoffered cycles are not bounded by the class share.
+     - Medium
+     - Write bubbles are charged as a second grant and stay offered, so only
+       scanner visits are unoffered at a bank. *Open*: no bound is stated
+       for the bank arbiters.
+     - *Open*
+   * - G5
+     - If a cancelled grant returns its deficit round robin credit, a host at
+       its tracker maximum is granted, cancelled and refunded every cycle, and
+       another host waits for the whole round trip of the first host's reads.
+     - Medium
+     - A cancelled grant keeps its turn. Only its rate charge is returned.
+     - ``wdrr-share*`` proofs, ``gx_chan_tb``
+   * - G11
+     - The share s in T(h) is undefined when ``CLASS_SHARE`` changes. A raise
+       at the start of an interval lengthens the wait past T(h).
+     - Low
+     - s is the largest share in force in the interval and the 4,096 cycles
+       before it. The limiter's window across a cut is a separate item.
+     - Specification only
+   * - G12
+     - ``RATE_BURST`` and ``RATE_WINDOW`` were not in the register map. A burst
+       of 0 caps the counter below W, so a backlogged host facing one that
+       empties its queue every 64 cycles is served about once in 64 cycles.
+       The enabled hosts and the quantum were undefined.
+     - Low
+     - Both registers are in the map. A burst of 0 acts as 1. W sums the
+       quanta of every host port of the build, and the quantum is the weight,
+       or 1 for a weight of 0.
+     - ``gx_top_regs_*``, ``gx_rate_tier_tb``

@@ -643,50 +643,67 @@ allows.
 Guaranteed rate
    Every point where hosts are arbitrated (the arbiter of each remap bank and
    the host arbiter of each channel, per direction) keeps a rate counter per
-   host. Let W be the sum of the weights of the enabled hosts, where an
-   enabled host with a ``HOST_WEIGHT`` of 0 counts as 1, and B the
-   ``RATE_BURST`` register (default 16). In every cycle offered to hosts, that
-   is, not taken by class traffic or by a remap write, host h's counter gains
-   its weight q(h). Each grant charged to h takes W away. The counter stays
-   within -B W and +B W. A host is within its rate while its counter is at
-   least W, or while its queue at that arbiter has been empty in one of the
-   last ``RATE_WINDOW`` cycles (default 64). Hosts within their rate are
-   granted first, by weighted deficit round robin among them. The other hosts
-   are granted, by weighted deficit round robin among them, only in a cycle in
+   host. Let q(h) be the quantum of host h, its ``HOST_WEIGHT`` or 1 where
+   that is 0, W the sum of the quanta of all host ports of the build, and B
+   the ``RATE_BURST`` register (default 16, and 0 acts as 1). In every cycle
+   offered to hosts, host h's counter gains q(h). A cycle is offered unless
+   it is taken by class traffic or a scanner visit that is charged to no
+   host. Each grant charged to h takes W away, and the counter stays within
+   -B W and +B W. A host is within its rate while its counter is at least W,
+   or while its queue at that arbiter has been empty in one of the last
+   ``RATE_WINDOW`` cycles (default 64). Hosts within their rate are granted
+   first, by weighted deficit round robin among them. The other hosts are
+   granted, by weighted deficit round robin among them, only in a cycle in
    which no host within its rate has an eligible head. The arbiter therefore
    stays work-conserving.
 
 Charges
-   A grant is charged to a host for its own requests and for the work done for
-   its pages: its remap fills and replays, the remap writes that its
-   operations cause, the table reads of its misses, and both transfers of a
-   copy of one of its pages (the read on the source channel and the write on
-   the destination channel). A copy transfer and a table read are charged in
-   the channel where they issue, in the direction of the transfer.
+   A grant is charged to a host for its own requests and for the work done
+   for its pages: its remap fills and replays, the migration operations on
+   its pages, the table reads of its misses, and both transfers of a copy of
+   one of its pages (the read on the source channel and the write on the
+   destination channel). A bank operation that writes a table line (a fill,
+   install, commit, abort or relock) also costs the bank a write cycle, so it
+   is charged as two grants. A copy transfer and a table read are charged in
+   the channel where they issue, in the direction of the transfer, and the
+   cycle they take stays offered, so the charge takes the place of a grant of
+   the host. A head that is granted and then cancelled on a hazard or for
+   lack of a tracker keeps the deficit round robin turn it used, and only its
+   rate charge is returned.
 
-Table reads in the class are kept in one queue per host, and the next one is
-picked by the same two tiers, so a miss of one host never waits behind another
-host's table reads. Copies whose line has a held write go ahead of other class
-traffic.
+The class picks its next charged read by host. Each host has its own queue of
+table reads, and a host's table reads and the copy reads of its pages are
+ranked by the two tiers of the channel's read arbiter, with weighted deficit
+round robin among the hosts of a tier. A miss of one host therefore never
+waits behind another host's table reads. A copy read of a line with a held
+write goes ahead of its host's table reads, but never ahead of another host.
+Charged reads and list reads alternate.
 
-A host h that always has an eligible head is granted, in each direction, at
-least once in every T(h) cycles. Let s be the effective ``CLASS_SHARE``, and
-c(h) the number of grants charged to h for work other than its own requests
-within the interval. Then
+A host h that always has an eligible head at a channel is granted, in each
+direction, at least once in every T(h) cycles:
 
 .. math::
 
-   T(h) = \left\lceil \frac{4096 \left( \left\lceil \frac{(B + 1) W}{q(h)}
-   \right\rceil + \sum_{i \ne h} \hat q_i + c(h) \, \frac{W}{q(h)} \right)
-   + 4095}{4096 - s} \right\rceil
+   T(h) = \left\lfloor \frac{4096 \left( \left\lceil \frac{(B + 1) W}{q(h)}
+   \right\rceil + \sum_{i \ne h} q(i) + 2 \right) + 4095 + s}{4096 - s} \right\rfloor
 
-where :math:`\hat q_i` is the weight of host i, bounded by the same rule as the
-deficit round robin quantum. The first term is the longest time a host at the
-counter floor needs to climb to W, and the second the longest turn of the other
-hosts of the upper tier. The bound assumes that the memory accepts every
-cycle, and that h waits for no hazard, tracker or write data. A head cancelled
-on a hazard or for lack of a tracker and then granted again returns its charge,
-so a refunded grant of another host takes no cycle from h's bound.
+The first term is the longest time a host at the floor of its counter needs to
+climb to W, the second the longest turn of the other hosts of the upper tier,
+and the constant covers the cycle in which a charge is registered and the one
+in which the counter is compared. s is the largest effective ``CLASS_SHARE`` in
+force during the interval or the 4,096 cycles before it. The bound assumes
+that the memory accepts every cycle, that h waits for no hazard, tracker or
+write data, that the weights and ``RATE_BURST`` stay unchanged, and that no
+grant of another host costs nothing (a dropped destination half). It does not
+cover an interval in which a table read or copy transfer is charged to h, or
+one that starts while the deficit round robin still works off such a charge
+(h's deficit below zero), because each such charge delays h by up to the
+climb of W/q(h) offered cycles and a turn of the other hosts. Grants of
+other hosts that are cancelled and refunded take no cycle from the bound,
+since they use their host's turn.
+
+No bound is stated for the bank arbiters. Their unoffered cycles are scanner
+visits, which ``SCAN_INTERVAL`` paces but no share limits.
 
 Latency
 -------

@@ -391,18 +391,28 @@ of two lines only delays a head. Only one class transfer per direction waits
 for acceptance at a time. Room in the copy-read queue rotates between hosts, so
 a host whose only waiting head is a token is not starved.
 
-Each host arbiter of the channel (reads and writes) keeps the rate counters of
-*Channel sharing* in the interface specification. The upper tier is the set of
-hosts within their rate that have an eligible head. The weighted deficit round
-robin runs over that set when it is not empty, and over every host with an
-eligible head otherwise. A counter takes the charge of a grant in the cycle
-after the grant, and a refunded grant gives it back.
+The rate counters of *Channel sharing* in the interface specification are kept
+by ``gx_rate_tier``, one instance in the arbiter of each remap bank and one in
+each host arbiter of a channel (reads and writes). The upper tier is the set of
+hosts within their rate that have an eligible head. The arbiter runs over that
+set when it is not empty, and over every host with an eligible head otherwise.
+A charge is registered in the cycle after the grant and reaches the counter in
+the cycle after that, and the comparison with W is registered with the counter,
+so the tier of a host lags its grants by two cycles. A refunded grant returns
+its rate charge only. The deficit round robin keeps the cost of a cancelled
+grant, so a host whose heads are cancelled again and again cannot hold the
+turn. A host's queue at a bank is empty when it has no request and no fill,
+replay or retry waiting, and at a channel when none of its sub-queues holds an
+entry.
 
-The class queue holds table reads in one queue per host, and list reads, list
-writes, write-backs and copies in queues of their own. The table-read queue to
-serve next is picked by the two tiers of the host arbiter, and the class charges
-its table reads and copy transfers to their hosts' counters. Copies of a line
-with a held write go first.
+The class queue holds table reads in one queue of two entries per host, filled
+from the walker ports one read per cycle, and list reads, list writes,
+write-backs and copies in queues of their own. The host of the next charged read
+is picked by the tiers of the channel's read arbiter, over its table reads and
+the copy read at the head of the copy-read queue when that copy is of its
+page. Within the host, a copy of a line with a held write goes first. The
+class charges its table reads and copy transfers to their hosts' counters, and
+a copy write finds its host from its slot.
 
 Copy buffer
 -----------
