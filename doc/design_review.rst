@@ -194,7 +194,8 @@ listed here.
      - The class picks the host of its next charged read by the two tiers,
        over that host's table reads and the copy reads of its pages. A
        held-write copy goes first only within its own host's pick.
-     - ``gx_chan_tb``, *Open* for a top-level run of the case
+     - ``gx_chan_tb`` (assertion ``a_host_tier_first``), *Open* for a
+       top-level run of the case
    * - G3
      - A class transfer or write bubble that is charged to a host is also
        taken out of the offered cycles, so the charge never raises another
@@ -203,7 +204,8 @@ listed here.
      - Medium
      - A charged class transfer or bubble leaves its cycle offered, so every
        host gains in it and the charge takes the place of a grant.
-     - ``gx_rate_tier_tb``, ``gx_chan_tb``
+     - ``gx_rate_tier_tb`` for the counters, *Open* for the two-host channel
+       case
    * - G4
      - The bank arbiters keep the same counters, but T(h) counts only class
        cycles. Their unoffered cycles are not bounded by the class share.
@@ -218,7 +220,7 @@ listed here.
        another host waits for the whole round trip of the first host's reads.
      - Medium
      - A cancelled grant keeps its turn. Only its rate charge is returned.
-     - ``wdrr-share*`` proofs, ``gx_chan_tb``
+     - ``wdrr-share*`` proofs, in which any grant may be refunded
    * - G11
      - The share s in T(h) is undefined when ``CLASS_SHARE`` changes. A raise
        at the start of an interval lengthens the wait past T(h).

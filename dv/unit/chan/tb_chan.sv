@@ -435,11 +435,13 @@ module tb;
         end
       end
       GX_XQ_WRITE: begin
+        // Expect both halves of a pair at the first one, because the first can
+        // complete before the second is appended and its tag must stay busy.
         if (cpl_expect.exists(key)) begin
-          cpl_expect[key].count++;
+          if (!x.pair) cpl_expect[key].count++;
         end else begin
           cpl_expect[key] = '{
-              count: 8'd1,
+              count: x.pair ? 8'd2 : 8'd1,
               write: 1'b1,
               pair: x.pair,
               status: bad && !item.drop ? GX_STATUS_MEM_ERROR : GX_STATUS_OKAY,
