@@ -250,7 +250,7 @@ Register map
      - RC
      - 0x0000_0000
      - Hot-page samples dropped since the last read, saturating
-   * - 0x00B4
+   * - 0x00B8
      - ``RATE_WINDOW``
      - RW
      - 0x0000_0040
@@ -600,9 +600,9 @@ Base registers hold a channel page number, which is channel address bits 43:12.
    * - ``RATE_BURST.BURST``
      - 5:0
      - B of *Channel sharing* in the interface specification. Each rate
-       counter stays within -B W and +B W grants' worth, where W is the sum
-       of the host weights. 0 turns the counters off, and the hosts are then
-       ranked by ``RATE_WINDOW`` alone.
+       counter stays within -B W and +B W, where W is the sum of the host
+       quanta. 0 acts as 1. A larger value lets a host that was idle take a
+       longer burst, and lengthens the grant bound T(h).
    * - ``RATE_WINDOW.CYCLES``
      - 9:0
      - A host stays within its rate at an arbiter for this many cycles after

@@ -46,7 +46,7 @@ package gx_csr_pkg;
   localparam logic [WORD_W-1:0] WORD_FAULT_INFO_HI = 6'h2A;
   localparam logic [WORD_W-1:0] WORD_FAULT_LOST = 6'h2B;
   localparam logic [WORD_W-1:0] WORD_SAMPLE_DROPS = 6'h2C;
-  localparam logic [WORD_W-1:0] WORD_RATE_WINDOW = 6'h2D;
+  localparam logic [WORD_W-1:0] WORD_RATE_WINDOW = 6'h2E;
 
   // Per-host configuration words
   localparam logic [WORD_W-1:0] WORD_HOST_POOL_BASE = 6'h00;

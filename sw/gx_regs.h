@@ -42,7 +42,7 @@
 #define GX_FAULT_INFO_HI 0x00A8u
 #define GX_FAULT_LOST 0x00ACu
 #define GX_SAMPLE_DROPS 0x00B0u
-#define GX_RATE_WINDOW 0x00B4u
+#define GX_RATE_WINDOW 0x00B8u
 
 /* Per-host status registers */
 #define GX_HOST_STATUS_BASE(h) (0x0200u + 0x10u * (unsigned)(h))

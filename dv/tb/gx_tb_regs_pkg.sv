@@ -45,7 +45,7 @@ package gx_tb_regs_pkg;
   localparam reg_addr_t FAULT_INFO_HI = 16'h00A8;
   localparam reg_addr_t FAULT_LOST = 16'h00AC;
   localparam reg_addr_t SAMPLE_DROPS = 16'h00B0;
-  localparam reg_addr_t RATE_WINDOW = 16'h00B4;
+  localparam reg_addr_t RATE_WINDOW = 16'h00B8;
 
   // Per-host status, host h at 0x0200 + 0x10 * h
   localparam reg_addr_t HOST_STATUS_BASE = 16'h0200;
