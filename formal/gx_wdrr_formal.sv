@@ -3,8 +3,10 @@
 module gx_wdrr_formal #(
     parameter int unsigned HOSTS = 2,
     parameter int unsigned SHARE = 512,
-    // Weights are held below WEIGHT_LIMIT
-    parameter int unsigned WEIGHT_LIMIT = 4
+    // Weights, burst and window are held below these limits
+    parameter int unsigned WEIGHT_LIMIT = 4,
+    parameter int unsigned BURST_LIMIT = 4,
+    parameter int unsigned WINDOW_LIMIT = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,7 +49,7 @@ module gx_wdrr_formal #(
   m_reset_first :
   assume property (@(posedge clk) started || !rst_n);
 
-  // Hold the weights at any value below the limit, the burst below 4 and the window below 4
+  // Hold the weights, the burst and the window at any value below their limits
   // The registers have no reset, so the proof starts them from every value. The
   // limits keep the runs short enough for the proof to finish in minutes.
   always_ff @(posedge clk) begin
@@ -55,6 +57,12 @@ module gx_wdrr_formal #(
     burst  <= burst;
     window <= window;
   end
+
+  m_burst_small :
+  assume property (@(posedge clk) 32'(burst) < BURST_LIMIT);
+
+  m_window_small :
+  assume property (@(posedge clk) 32'(window) < WINDOW_LIMIT);
 
   // A host with a head has something queued
   m_eligible_queued :
