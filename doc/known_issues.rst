@@ -11,20 +11,27 @@ data corruption or hang.
    * - Item
      - Kind
      - Reason
-   * - Victim latency under an aggressor
-     - Missed target, failing test
-     - ``gx_top_isolation_large`` measures each victim's mean read latency 21
-       to 27% above its run without the aggressor (22 to 25% over 200,000
-       cycles), against a target of 15%. Bandwidth, near-channel reads and the
-       class share are met. The whole increase, about 25 cycles, lies between
-       the request and its AR, alike on the near and the far channels, while
-       no channel carries more than 0.94 reads per cycle and the table reads
-       stay at 0.08 per cycle on each near channel, below the share of 0.125.
-       The channels and the class limiter are therefore not full. The remap
-       banks probably are: the victims take 3.5 of the four translations per
-       cycle, and the aggressor's misses, fills and replays take its eighth of
-       the bank grants. The test stays in ``dv/tests.list`` marked as a known
-       issue.
+   * - Victim latency under an aggressor, short window
+     - Failing test
+     - With the rate tiers, the measurement of ``make perf``
+       (``gx_top_isolation_full_large``, 200,000 cycles after warm-up) puts
+       every victim's mean read latency 9.0 to 12.8% above its run without
+       the aggressor, against a target of at most 15%, and every victim at
+       96.4% of its demand or more, so the target is met there. Without the
+       tiers the same test measured 21 to 27%. ``gx_top_isolation_large``
+       measures the same case over 20,000 cycles, where victim 1 is 15.1%
+       above and the others 10.4 to 13.2%. The burst and window settings that
+       were tried over 20,000 cycles (16 and 64, 63 and 16, 63 and 0) gave
+       means of 10 to 13% with one victim above 15% each time. Per stage in
+       the 200,000-cycle run, with the aggressor against without it: request
+       to bank grant 13.6 to 17.5 against 6.5 to 7.7 cycles, bank grant to
+       translated queue 4.0 in both, translated queue to AR 7.4 to 8.5
+       against 5.2 to 6.0, AR to R 84.2 to 84.7 against 84.1, and R to
+       response 4.8 to 4.9 in both. The remap banks remain the largest part.
+       The aggressor is charged about its share there (fills count twice), so
+       it is within its rate in 32 to 40% of the cycles it waits and then
+       shares the bank with the victims by weight. The test stays in
+       ``dv/tests.list`` marked as a known issue.
    * - Zipf target
      - Missed target, failing test
      - After eight epochs, ``gx_top_zipf_large`` serves 72.1% of reads from
@@ -70,19 +77,19 @@ data corruption or hang.
      - The read after a commit (migration engine) and the one response per
        request (host ports) are proved only to depths 24 and 12, because
        neither unbounded engine finished in about 10 minutes. That every
-       request is eventually answered is not proved. The grant bound is proved
-       for weights below 8 only. The frame-reuse proof never spills the
+       request is eventually answered is not proved. The grant bound of the
+       channel arbiter is proved with two hosts, weights below 4, and
+       ``RATE_BURST`` and ``RATE_WINDOW`` below 4 at share 0 and below 2 at
+       shares 512 and 2048. The frame-reuse proof never spills the
        deferred-free queue or a stack to near memory at its size. Yosys's
        ``opt_dff -sat`` crashed now and then on the host-port harness before
        the word-level pass was run ahead of it, and a return of that crash
        fails ``make formal``. ``formal/README.rst`` has the details.
-   * - Grant bound with refunded grants
+   * - Grant bound of the bank arbiters
      - Specification gap
-     - The grant bound of *Channel sharing* holds only while no other host's
-       grant is refunded. A head cancelled on a hazard or for lack of a tracker
-       and then granted again adds a cycle to the wait of host h, as a table
-       read charged to h does, and the formal proof assumes no refunds. The
-       bound should count those cycles.
+     - The bank arbiters keep the rate counters of *Channel sharing*, but no
+       grant bound is stated or proved for them. Their unoffered cycles are
+       scanner visits, which ``SCAN_INTERVAL`` paces but no share limits.
    * - A request in the cycle of its tag's response
      - Specification gap
      - *Tags* does not say whether a request that reuses a tag in the cycle
