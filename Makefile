@@ -148,9 +148,9 @@ mutant-proofs:
 # Formal proofs
 # Each job names a file formal/gx_<unit>.sby and one of its tasks. Tasks run
 # JOBS at a time, and a task that times out or stays undecided fails.
-FORMAL_JOBS ?= epoch-prove wdrr-share512 wdrr-share2048 stack-prove wdrr-share0 \
-  migrate-bmc frontend-bmc epoch-cover stack-cover wdrr-cover0 wdrr-cover512 \
-  migrate-cover frontend-cover
+FORMAL_JOBS ?= epoch-prove frontend-bound wdrr-share512 wdrr-share2048 stack-prove \
+  wdrr-share0 migrate-bmc frontend-bmc epoch-cover stack-cover wdrr-cover0 wdrr-cover512 \
+  migrate-cover frontend-cover frontend-boundcover
 FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
 
 .PHONY: formal
@@ -160,11 +160,15 @@ formal:
 	$(MAKE) --no-print-directory -j$(JOBS) $(addprefix formal-,$(FORMAL_JOBS))
 	@echo "== formal: $(words $(FORMAL_JOBS)) tasks passed"
 
-# Yosys's ABC can hang with a long TMPDIR, so the proofs use /tmp.
+# Yosys's ABC can hang with a long TMPDIR, so the proofs use /tmp. A task
+# passes only on its exit status and its PASS line both, so that a crash of
+# Yosys in the model build can never pass.
 formal-%:
+	@mkdir -p $(FORMAL_DIR)
 	@echo "== formal $*: started"
 	@cd formal && TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/$* gx_$(word 1,$(subst -, ,$*)).sby \
-	  $(word 2,$(subst -, ,$*)) >$(FORMAL_DIR)/$*.log 2>&1 || { \
+	  $(word 2,$(subst -, ,$*)) >$(FORMAL_DIR)/$*.log 2>&1 \
+	  && grep -q 'DONE (PASS, rc=0)' $(FORMAL_DIR)/$*.log || { \
 	  grep -E 'summary|DONE|ERROR' $(FORMAL_DIR)/$*.log | tail -n 20; \
 	  echo "== formal $*: failed, log in $(FORMAL_DIR)/$*.log"; exit 1; }
 	@grep -E 'summary: (Elapsed clock|  )|DONE' $(FORMAL_DIR)/$*.log | sed 's/^SBY [0-9:]* \[[^]]*\] /  /'

@@ -4,7 +4,17 @@ module gx_frontend_formal
   import gx_pkg::*;
 #(
     // Tags the host uses, 2 ** TAG_BITS of them
-    parameter int unsigned TAG_BITS = 2
+    parameter int unsigned TAG_BITS = 2,
+    // Check the response bound, under the waits below
+    parameter bit CHECK_BOUND = 1'b0,
+    // Cycles within which the bank side takes a request, the back end offers
+    // an owed answer on a free lane, and the host gives a response credit when
+    // the block holds none
+    parameter int unsigned ROUTE_WAIT = 1,
+    parameter int unsigned ANSWER_WAIT = 1,
+    parameter int unsigned CREDIT_WAIT = 1,
+    // Cycles from a request to its response
+    parameter int unsigned RESPONSE_BOUND = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -92,6 +102,17 @@ module gx_frontend_formal
   logic terr_fire;
   logic [TAGS-1:0][1:0] taken;
   logic [TAGS-1:0][1:0] offered;
+
+  // Waits of the environment and of each request
+  localparam int unsigned WAIT_W = $clog2(RESPONSE_BOUND + 2);
+  logic [CHANS-1:0] offer_stuck;
+  logic terr_stuck;
+  logic [TAGS-1:0] lane_free;
+  logic [2:0] route_wait;
+  logic [TAGS-1:0][2:0] answer_wait;
+  logic [2:0] credit_wait;
+  logic [TAGS-1:0][WAIT_W-1:0] age;
+  logic [TAGS-1:0] overdue;
 
   // Start in reset
   always_ff @(posedge clk) begin
@@ -304,6 +325,82 @@ module gx_frontend_formal
     end
   end
 
+  // Keep the bank side, the back end and the host within their waits
+  // An owed answer counts only cycles in which a lane could carry it, because
+  // a lane holding an offer the egress has not taken is not free to the
+  // back end.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_stuck <= '0;
+      terr_stuck  <= 1'b0;
+    end else begin
+      offer_stuck <= offer_valid & ~cpl_ready;
+      terr_stuck  <= terr_offer && !terr_ready;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      lane_free[t] = table_error[t] ? !terr_stuck : (offer_stuck != '1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route_wait <= '0;
+      answer_wait <= '0;
+      credit_wait <= '0;
+    end else begin
+      route_wait <= (dreq_valid && !dreq_ready) ? route_wait + 3'd1 : '0;
+      for (int t = 0; t < TAGS; t++) begin
+        if (left[t] == '0 || offered[t] != '0) begin
+          answer_wait[t] <= '0;
+        end else if (lane_free[t]) begin
+          answer_wait[t] <= answer_wait[t] + 3'd1;
+        end
+      end
+      credit_wait <= (rsp_credits == '0 && !flush_req && !rsp_credit) ? credit_wait + 3'd1 : '0;
+    end
+  end
+
+  if (CHECK_BOUND) begin : g_waits
+    m_route_wait :
+    assume property (@(posedge clk) disable iff (!rst_n)
+        !dreq_valid || dreq_ready || 32'(route_wait) < ROUTE_WAIT - 1);
+
+    for (genvar t = 0; t < TAGS; t++) begin : g_answer_wait
+      m_answer_wait :
+      assume property (@(posedge clk) disable iff (!rst_n)
+          left[t] == '0 || offered[t] != '0 || !lane_free[t] || 32'(answer_wait[t]) < ANSWER_WAIT - 1);
+    end
+
+    m_credit_wait :
+    assume property (@(posedge clk) disable iff (!rst_n)
+        rsp_credits != '0 || flush_req || rsp_credit || 32'(credit_wait) < CREDIT_WAIT - 1);
+  end
+
+  // Age each request from the cycle it was presented
+  // A flush may drop the response, so the age stops while flush_req is high.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age <= '0;
+    end else begin
+      for (int t = 0; t < TAGS; t++) begin
+        if (accept && req_tag == TAG_BITS'(t)) begin
+          age[t] <= WAIT_W'(1);
+        end else if (outstanding[t] && !flush_req && !overdue[t]) begin
+          age[t] <= age[t] + WAIT_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      overdue[t] = outstanding[t] && 32'(age[t]) > RESPONSE_BOUND;
+    end
+  end
+
   // Units of host 0
   gx_host_ingress #(
       .CFG (CFG),
@@ -394,6 +491,16 @@ module gx_frontend_formal
 
   a_response_credit :
   assert property (@(posedge clk) disable iff (!rst_n) !rsp_valid || rsp_credits != '0);
+
+  // Answer every request within the bound
+  if (CHECK_BOUND) begin : g_bound
+    a_response_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) overdue == '0);
+
+    c_response_at_bound :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        rsp_valid && outstanding[rsp_tag] && 32'(age[rsp_tag]) == RESPONSE_BOUND);
+  end
 
   // Report a flush done only once every accepted request has finished
   a_flush_done_idle :
