@@ -67,15 +67,18 @@ data corruption or hang.
        of a write and to hold its output.
    * - Gaps of the formal proofs
      - Limitation
-     - The read after a commit (migration engine) and the one response per
-       request (host ports) are proved only to depths 24 and 12, because
-       neither unbounded engine finished in about 10 minutes. That every
-       request is eventually answered is not proved. The grant bound is proved
-       for weights below 8 only. The frame-reuse proof never spills the
-       deferred-free queue or a stack to near memory at its size. Yosys's
-       ``opt_dff -sat`` crashed now and then on the host-port harness before
-       the word-level pass was run ahead of it, and a return of that crash
-       fails ``make formal``. ``formal/README.rst`` has the details.
+     - The read after a commit (migration engine) is proved only to depth 24,
+       because neither unbounded engine finished in about 10 minutes. The host
+       ports are proved only bounded too: one response per request, within 10
+       cycles, with two tags in use and the memory and the host never waiting
+       (depth 18), and no extra response with four tags (depth 12). A longer
+       wait or more tags give a longer response bound that is not proved. The
+       grant bound is proved for weights below 8 only. The frame-reuse proof
+       never spills the deferred-free queue or a stack to near memory at its
+       size. Yosys's ``opt_dff -sat`` crashed now and then on the host-port
+       harness before the word-level pass was run ahead of it, and a return of
+       that crash fails ``make formal``. ``formal/README.rst`` has the
+       details.
    * - Grant bound with refunded grants
      - Specification gap
      - The grant bound of *Channel sharing* holds only while no other host's
