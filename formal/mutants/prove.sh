@@ -14,8 +14,9 @@ proofs=formal/mutants/proofs.tsv
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 limit=${PROOF_TIMEOUT:-900}
 
-# The checker is reached only through this command, which sees the PROOF_*
-# variables below and exits with 0 when the two copies are equivalent.
+# A row names its checker. The flow's checker is reached only through this
+# command, which sees the PROOF_* variables below and exits with 0 when the two
+# copies are equivalent. A row of checker abc runs miter.sh beside this script.
 if [[ -z ${MUTANT_PROOF_COMMAND:-} ]]; then
   echo "error: MUTANT_PROOF_COMMAND is not set" >&2
   exit 2
@@ -95,9 +96,9 @@ declare -A problems=()
 declare -A changed=()
 
 for ((i = 0; i < total; i++)); do
-  IFS=$'\t' read -r id build top files parameters boxes reason <<<"${rows[i]}"
+  IFS=$'\t' read -r id build top files parameters boxes checker reason <<<"${rows[i]}"
   [[ $boxes == - ]] && boxes=""
-  printf '[%d/%d] %s %s %s ... ' $((i + 1)) "$total" "$id" "$build" "$top"
+  printf '[%d/%d] %s %s %s (%s) ... ' $((i + 1)) "$total" "$id" "$build" "$top" "$checker"
 
   # Prepare each mutant once for all of its builds
   if [[ -z ${problems[$id]+set} ]]; then
@@ -110,6 +111,13 @@ for ((i = 0; i < total; i++)); do
   if [[ -z $problem ]]; then
     problem=$(check_scope "$output_dir/$id/mutant/${changed[$id]}" "$top" "$boxes")
   fi
+
+  # Pick the checker
+  case $checker in
+    flow) command=$MUTANT_PROOF_COMMAND ;;
+    abc) command="bash $root/formal/mutants/miter.sh" ;;
+    *) problem=${problem:-"unknown checker '$checker'"} ;;
+  esac
   if [[ -n $problem ]]; then
     echo "FAIL ($problem)"
     failed=$((failed + 1))
@@ -125,7 +133,7 @@ for ((i = 0; i < total; i++)); do
   status=0
   PROOF_ORIGINAL=$output_dir/$id/original PROOF_MUTANT=$output_dir/$id/mutant PROOF_TOP=$top \
     PROOF_FILES=$files PROOF_PARAMETERS=$parameters PROOF_BOXES=$boxes PROOF_DIR=$work \
-    timeout --kill-after=10 "$limit" bash -c "$MUTANT_PROOF_COMMAND" \
+    timeout --kill-after=10 "$limit" bash -c "$command" \
     </dev/null >"$work/proof.log" 2>&1 || status=$?
   seconds=$((SECONDS - start))
   if ((status == 0)); then
