@@ -109,12 +109,6 @@ data corruption or hang.
        three bits against two hosts), and the flop RAMs of 80 and 224 words.
        The callers never present such an index, but no assertion checks the
        tracker's host index, and a netlist would read any value there.
-   * - Mutant M06
-     - Waived
-     - M06 (``rtl/gx_csr.sv``) cannot change the outputs, and its equivalence
-       was proved before the histogram readout and the policy registers were
-       added. The check of the larger control block now runs out of its 600 s
-       budget, so the row is waived instead of proved.
    * - Kill of mutant M17
      - Test weakness
      - M17 (``rtl/gx_chan_pool.sv``) is killed only by the slow-egress phase of
