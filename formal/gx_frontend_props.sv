@@ -176,11 +176,11 @@ module gx_frontend_props
   end
 
   always_comb begin
-    route_late = (dreq_valid & ~dreq_ready) != '0 && 32'(route_wait) >= ROUTE_WAIT - 1;
-    credit_late = rsp_credits == '0 && !flush_req && !rsp_credit && 32'(credit_wait) >= CREDIT_WAIT - 1;
+    route_late = (dreq_valid & ~dreq_ready) != '0 && 32'(route_wait) + 32'd1 >= ROUTE_WAIT;
+    credit_late = rsp_credits == '0 && !flush_req && !rsp_credit && 32'(credit_wait) + 32'd1 >= CREDIT_WAIT;
     answer_late = 1'b0;
     for (int t = 0; t < GX_TAGS; t++) begin
-      if (owed[t] && !offered[t] && lane_free && 32'(answer_wait[t]) >= ANSWER_WAIT - 1) begin
+      if (owed[t] && !offered[t] && lane_free && 32'(answer_wait[t]) + 32'd1 >= ANSWER_WAIT) begin
         answer_late = 1'b1;
       end
     end
@@ -230,8 +230,8 @@ module gx_frontend_props
       watched <= '0;
     end else begin
       if (rsp_valid) begin
-        responses_checked += 32'(watched[rsp.tag] && clean_now);
-        responses_excused += 32'(!(watched[rsp.tag] && clean_now));
+        responses_checked <= responses_checked + 32'(watched[rsp.tag] && clean_now);
+        responses_excused <= responses_excused + 32'(!(watched[rsp.tag] && clean_now));
         watched[rsp.tag] <= 1'b0;
       end
       if (!clean_now || flush_req) begin
