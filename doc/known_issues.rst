@@ -87,13 +87,15 @@ data corruption or hang.
        the remap tag and entry arrays to single-port SRAM macros.
    * - Gaps of the formal proofs
      - Limitation
-     - The read after a commit (migration engine) and the one response per
-       request (host ports) are proved only to depths 24 and 12, because
-       neither unbounded engine finished in about 10 minutes. That every
-       request is eventually answered is not proved. The grant bound of the
-       channel arbiter is proved with two hosts, weights below 4, and
-       ``RATE_BURST`` and ``RATE_WINDOW`` below 4 at share 0 and below 2 at
-       shares 512 and 2048. The frame-reuse proof never spills the
+     - The read after a commit (migration engine) is proved only to depth 24,
+       because neither unbounded engine finished in about 10 minutes. The host
+       ports are proved only bounded too: one response per request, within 10
+       cycles, with two tags in use and the memory and the host never waiting
+       (depth 18), and no extra response with four tags (depth 12). A longer
+       wait or more tags give a longer response bound that is not proved. The
+       grant bound of the channel arbiter is proved with two hosts, weights
+       below 4, and ``RATE_BURST`` and ``RATE_WINDOW`` below 4 at share 0 and
+       below 2 at shares 512 and 2048. The frame-reuse proof never spills the
        deferred-free queue or a stack to near memory at its size. Yosys's
        ``opt_dff -sat`` crashed now and then on the host-port harness before
        the word-level pass was run ahead of it, and a return of that crash
@@ -121,12 +123,6 @@ data corruption or hang.
        three bits against two hosts), and the flop RAMs of 80 and 224 words.
        The callers never present such an index, but no assertion checks the
        tracker's host index, and a netlist would read any value there.
-   * - Mutant M06
-     - Waived
-     - M06 (``rtl/gx_csr.sv``) cannot change the outputs, and its equivalence
-       was proved before the histogram readout and the policy registers were
-       added. The check of the larger control block now runs out of its 600 s
-       budget, so the row is waived instead of proved.
    * - Kill of mutant M17
      - Test weakness
      - M17 (``rtl/gx_chan_pool.sv``) is killed only by the slow-egress phase of
