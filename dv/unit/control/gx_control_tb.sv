@@ -1129,7 +1129,7 @@ module gx_control_tb;
     holes = '{
         16'h0024,
         16'h003C,
-        16'h007C,
+        16'h00BC,
         16'h00B4,
         16'h00FC,
         16'h0100,
