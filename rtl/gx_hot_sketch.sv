@@ -68,11 +68,14 @@ module gx_hot_sketch
   logic [GX_HOST_W-1:0] read_host;
   logic [GX_POOL_PAGE_W-1:0] read_page;
   columns_t read_column;
+  logic [ROWS-1:0] read_enable;
+  logic [ROWS-1:0] read_collides;
 
   // Add stage, while the rows return their counters
   logic add_valid;
   logic add_start;
   logic [ROWS-1:0] add_written;
+  logic [ROWS-1:0] add_skipped;
   logic [GX_HOST_W-1:0] add_host;
   logic [GX_POOL_PAGE_W-1:0] add_page;
   columns_t add_column;
@@ -123,6 +126,17 @@ module gx_hot_sketch
     end
   end
 
+  // Skip the read of a counter that the write stage writes in this cycle
+  // The RAM must never read an address while writing it. The counter being
+  // written reaches the add stage through the forward from the stage after the
+  // write, so the read is not needed.
+  always_comb begin
+    for (int row = 0; row < ROWS; row++) begin
+      read_collides[row] = write_valid && write_live && write_column[row] == read_column[row];
+      read_enable[row]   = read_valid && !read_collides[row];
+    end
+  end
+
   // Rows
   for (genvar row = 0; row < ROWS; row++) begin : g_row
     gx_ram_1r1w #(
@@ -131,7 +145,7 @@ module gx_hot_sketch
         .WRITE_EN_W(1)
     ) u_row (
         .clk(clk),
-        .read_enable(read_valid),
+        .read_enable(read_enable[row]),
         .read_address(read_column[row]),
         .read_data(row_data[row]),
         .write_enable(write_valid && write_live),
@@ -149,11 +163,13 @@ module gx_hot_sketch
       add_valid   <= 1'b0;
       add_start   <= 1'b0;
       add_written <= '0;
+      add_skipped <= '0;
     end else begin
       add_valid <= read_valid;
       add_start <= read_start;
       for (int row = 0; row < ROWS; row++) begin
         add_written[row] <= read_valid && !read_start && written[row][read_column[row]];
+        add_skipped[row] <= read_valid && read_collides[row];
       end
     end
   end
@@ -167,10 +183,11 @@ module gx_hot_sketch
   end
 
   // Forward counters still on their way into the rows
-  // A read in the cycle of a write returns the old word, so both the write
-  // stage and the stage after it can be younger than the rows. Each row
-  // compares its own column, because two pages can share a counter in one row
-  // and not in the others.
+  // The write stage is younger than the rows, and so is the stage after it
+  // where the read of that counter was skipped. Each row compares its own
+  // column, because two pages can share a counter in one row and not in the
+  // others. A skipped read whose write was dropped at an epoch start reads as
+  // zero.
   always_comb begin
     for (int row = 0; row < ROWS; row++) begin
       forward_write[row] = write_valid && write_live && write_column[row] == add_column[row];
@@ -179,7 +196,7 @@ module gx_hot_sketch
         add_count[row] = write_count[row];
       end else if (forward_hold[row]) begin
         add_count[row] = hold_count[row];
-      end else if (add_written[row]) begin
+      end else if (add_written[row] && !add_skipped[row]) begin
         add_count[row] = row_data[row];
       end else begin
         add_count[row] = '0;
@@ -288,6 +305,11 @@ module gx_hot_sketch
 
   a_counts_known :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !$isunknown(write_count));
+
+  // A skipped read is served by the forward from the stage after the write
+  a_skip_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    add_valid && !add_start |-> (add_skipped & ~(forward_write | forward_hold) & add_written) == '0);
 
   a_written_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) read_start |=> written == '0);

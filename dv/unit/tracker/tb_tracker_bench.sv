@@ -156,6 +156,27 @@ module tb_tracker_bench
 
   always #1 clk = ~clk;
 
+  // Row accesses of every sketch, seen at the RAM ports
+  int row_reads_skipped = 0;
+  int row_read_write_clashes = 0;
+
+  for (genvar chan = 0; chan < FAR; chan++) begin : g_row_watch
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      always @(posedge clk) begin
+        if (rst_n && dut.g_select[chan].u_sketch.g_row[row].u_row.read_enable &&
+            dut.g_select[chan].u_sketch.g_row[row].u_row.write_enable != '0 &&
+            dut.g_select[chan].u_sketch.g_row[row].u_row.read_address ==
+            dut.g_select[chan].u_sketch.g_row[row].u_row.write_address) begin
+          row_read_write_clashes++;
+        end
+        if (rst_n && dut.g_select[chan].u_sketch.read_valid &&
+            !dut.g_select[chan].u_sketch.g_row[row].u_row.read_enable) begin
+          row_reads_skipped++;
+        end
+      end
+    end
+  end
+
   function automatic void check(bit condition, string message);
     checks++;
     if (!condition) begin
@@ -805,6 +826,40 @@ module tb_tracker_bench
     advance("saturation");
   endtask
 
+  // One page touched every cycle, every touch sampled
+  // Each sample reads the counters that the sample two ahead of it writes in
+  // that cycle, so every read is skipped and served by forwarding.
+  task automatic run_one_page_stream();
+    int host = 0;
+    int chan = 0;
+    int page = pool[host][chan][5];
+    int bank = bank_of(page);
+    int touches = 300;
+    int skipped_before = row_reads_skipped;
+    $display("%0d: one page every cycle: page %0h touched %0d times", cycle, page, touches);
+    regs.sample_log2 = '0;
+    for (int step = 0; step < touches; step++) begin
+      drive_touch(bank, host, page, chan);
+      model_touch(host, page, chan);
+      tick();
+    end
+    quiet();
+    compare_tables("one page every cycle", 1'b1);
+    check(model.holds(host, page), "one page every cycle: page held by the model");
+    $display("%0d: one page every cycle: %0d row reads skipped, %0d reads of a row being written",
+             cycle, row_reads_skipped - skipped_before, row_read_write_clashes);
+    check(row_reads_skipped - skipped_before >= (touches - 2) * ROWS, $sformatf(
+          "one page every cycle: %0d row reads skipped, expected at least %0d",
+          row_reads_skipped - skipped_before,
+          (touches - 2) * ROWS
+          ));
+    check(row_read_write_clashes == 0, $sformatf(
+          "one page every cycle: %0d row reads at an address written in that cycle",
+          row_read_write_clashes
+          ));
+    advance("one page every cycle");
+  endtask
+
   // Sampling one in 2^k of a stream of one page
   task automatic run_sampling(int log2, int touches, int page_index);
     int host = 0;
@@ -1019,6 +1074,8 @@ module tb_tracker_bench
 
     run_saturation();
 
+    run_one_page_stream();
+
     $display("coverage: touches %0d, replacements %0d, refused %0d", touches_driven, replacements,
              refused);
     $display("coverage: touches sharing a counter %0d, of them in some rows only %0d", collisions,
@@ -1034,6 +1091,8 @@ module tb_tracker_bench
     check(forgets_racing > 20 && forgets_of_smallest > 10 && forgets_of_inserts > 3,
           "forgets met samples in flight");
     check(exact_reads > 1000, "reads in traffic compared");
+    check(row_read_write_clashes == 0, $sformatf(
+          "%0d row reads at an address written in that cycle", row_read_write_clashes));
     $display("%0d passed, %0d failed", checks - failures, failures);
     if (failures != 0) $error("tb_tracker: FAIL");
     $finish;
