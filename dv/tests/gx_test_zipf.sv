@@ -40,6 +40,40 @@ module gx_test_zipf;
   bit feeder_done;
   int near_rules[TB_NEAR_CHANS];
 
+  // Per-host counts of the current epoch, gathered from probes into the block
+  typedef enum int unsigned {
+    OFFER_EMPTY,
+    OFFER_THRESHOLD,
+    OFFER_MOVING,
+    OFFER_BUSY,
+    OFFER_SLOTS,
+    OFFER_SETTLE,
+    OFFER_CAP,
+    OFFER_FREE,
+    OFFER_BUDGET,
+    OFFER_PORT,
+    OFFER_TAKEN,
+    OFFER_OUTCOMES
+  } offer_e;
+
+  typedef struct {
+    longint unsigned offered;
+    longint unsigned outcome[OFFER_OUTCOMES];
+    longint unsigned promotions;
+    longint unsigned demotions;
+    longint unsigned swaps;
+    longint unsigned hot_promotions;
+    longint unsigned committed_near;
+    longint unsigned committed_far;
+    longint unsigned samples;
+  } tally_t;
+
+  bit counting;
+  tally_t tally[GX_MAX_HOSTS];
+  longint unsigned rank_of_page[GX_MAX_HOSTS][];
+  bit near_page[GX_MAX_HOSTS][];
+  longint unsigned near_count[GX_MAX_HOSTS];
+
   // Size of the run, full with +zipf_full and reduced otherwise
   function automatic plan_t choose_size();
     plan_t value;
@@ -91,8 +125,32 @@ module gx_test_zipf;
         page_of_rank[host][rank]  = page_of_rank[host][other];
         page_of_rank[host][other] = held;
       end
+      rank_of_page[host] = new[plan.pages];
+      near_page[host] = new[plan.pages];
+      near_count[host] = 0;
+      for (longint unsigned rank = 0; rank < plan.pages; rank++) begin
+        rank_of_page[host][page_of_rank[host][rank]] = rank;
+      end
     end
   endtask
+
+  // Share of reads of one host that its near pages take, against the hottest pages of equal
+  // number
+  function automatic real rank_share(longint unsigned rank);
+    return (rank == 0) ? cdf[0] : cdf[rank] - cdf[rank-1];
+  endfunction
+
+  function automatic real near_share(int host);
+    real total = 0.0;
+    for (longint unsigned page = 0; page < plan.pages; page++) begin
+      if (near_page[host][page]) total += rank_share(rank_of_page[host][page]);
+    end
+    return total;
+  endfunction
+
+  function automatic real hottest_share(longint unsigned count);
+    return (count == 0) ? 0.0 : cdf[((count<plan.pages)?count : plan.pages)-1];
+  endfunction
 
   // Share of reads that the hottest pages that fit the cap would take, placed perfectly
   function automatic real best_share();
@@ -140,6 +198,140 @@ module gx_test_zipf;
     longint unsigned total = 0;
     for (int host = 0; host < plan.hosts; host++) total += host_ctl[host].received;
     return total;
+  endfunction
+
+`ifndef GX_TB_LOOPBACK
+  // Sort every hot candidate that reaches the decision stage by the first reason that holds it
+  // back, in the order of the policy engine's own conditions
+  function automatic offer_e offer_outcome(int host);
+    if (!tb.u_dut.u_top.u_policy.u_auto.s4_qualifies) return OFFER_THRESHOLD;
+    if (tb.u_dut.u_top.u_policy.u_auto.s4_blocked) return OFFER_MOVING;
+    if (!tb.u_dut.u_top.u_policy.u_auto.regs.promote_enable ||
+        tb.u_dut.u_top.u_policy.u_auto.threshold_busy)
+      return OFFER_BUSY;
+    if (!tb.u_dut.u_top.u_policy.u_auto.slot_room[host]) return OFFER_SLOTS;
+    if (!tb.u_dut.u_top.u_policy.u_auto.settled) return OFFER_SETTLE;
+    if (tb.u_dut.u_top.u_policy.u_auto.headroom[host] == 0) begin
+      if (tb.u_dut.u_top.u_policy.u_quota.cap_margin[host] <= 0) return OFFER_CAP;
+      return OFFER_FREE;
+    end
+    if (!tb.u_dut.u_top.u_policy.u_auto.budget_one[host]) return OFFER_BUDGET;
+    if (!tb.u_dut.u_top.u_policy.u_auto.promote_go) return OFFER_PORT;
+    return OFFER_TAKEN;
+  endfunction
+
+  // Count candidates, moves and commits while the run is measured
+  // Sample on the falling edge, when every probed register has settled.
+  always @(negedge tb.clk) begin
+    int host;
+    longint unsigned page;
+    if (counting) begin
+      if (tb.u_dut.u_top.u_policy.u_auto.s2_valid && tb.u_dut.u_top.u_policy.u_auto.s2_kind == 0 &&
+          !tb.u_dut.u_top.u_policy.u_auto.cand_data.valid) begin
+        host = tb.u_dut.u_top.u_policy.u_auto.s2_host;
+        tally[host].outcome[OFFER_EMPTY]++;
+      end
+      if (tb.u_dut.u_top.u_policy.u_auto.s4_valid) begin
+        host = tb.u_dut.u_top.u_policy.u_auto.s4_host;
+        tally[host].offered++;
+        tally[host].outcome[offer_outcome(host)]++;
+      end
+      if (tb.u_dut.u_top.u_policy.u_auto.issue_valid) begin
+        host = tb.u_dut.u_top.u_policy.u_auto.issue.host;
+        if (tb.u_dut.u_top.u_policy.u_auto.promote_go) begin
+          page = tb.u_dut.u_top.u_policy.u_auto.issue.page - host * plan.pages;
+          tally[host].promotions++;
+          if (rank_of_page[host][page] < hot_set) tally[host].hot_promotions++;
+        end else if (tb.u_dut.u_top.u_policy.u_auto.hold_kind == 2) begin
+          tally[host].swaps++;
+        end else begin
+          tally[host].demotions++;
+        end
+      end
+      for (int bank = 0; bank < TB_CFG.banks; bank++) begin
+        if (tb.u_dut.u_top.u_hot_tracker.touch_valid[bank]) begin
+          host = tb.u_dut.u_top.u_hot_tracker.touch[bank].host;
+          if (host < plan.hosts) tally[host].samples++;
+        end
+      end
+    end
+    if (tb.u_dut.u_top.u_policy.done_valid && tb.u_dut.u_top.u_policy.done_committed) begin
+      host = tb.u_dut.u_top.u_policy.done_host;
+      page = tb.u_dut.u_top.u_policy.done.page - host * plan.pages;
+      if (host < plan.hosts && page < plan.pages) begin
+        if (tb.u_dut.u_top.u_policy.done_tier == GX_TIER_NEAR) begin
+          if (!near_page[host][page]) near_count[host]++;
+          near_page[host][page] = 1'b1;
+          tally[host].committed_near++;
+        end else begin
+          if (near_page[host][page]) near_count[host]--;
+          near_page[host][page] = 1'b0;
+          tally[host].committed_far++;
+        end
+      end
+    end
+  end
+`endif
+
+  // Report one host's epoch, then start its counts again
+  task automatic report_host(int host, int unsigned epoch_number);
+    tally_t value = tally[host];
+    real share = near_share(host);
+    note($sformatf(
+         "epoch %0d host %0d: %0d promotions (%0d in the hottest %0d), %0d demotions, %0d swaps, %0d far touches, threshold %0d",
+         epoch_number,
+         host,
+         value.promotions,
+         value.hot_promotions,
+         hot_set,
+         value.demotions,
+         value.swaps,
+         value.samples,
+         host_threshold_of(
+             host
+         )
+         ));
+    note($sformatf(
+         "epoch %0d host %0d: %0d near pages take %0.1f%% of its reads, the hottest %0d would take %0.1f%%",
+         epoch_number,
+         host,
+         near_count[host],
+         100.0 * share,
+         near_count[host],
+         100.0 * hottest_share(
+             near_count[host]
+         )
+         ));
+    note($sformatf(
+         {
+           "epoch %0d host %0d: %0d candidates offered, held back by: empty %0d, threshold %0d, ",
+           "moving %0d, busy %0d, slots %0d, settle %0d, cap %0d, free frames %0d, budget %0d, ",
+           "port %0d, promoted %0d"
+         },
+         epoch_number,
+         host,
+         value.offered,
+         value.outcome[OFFER_EMPTY],
+         value.outcome[OFFER_THRESHOLD] - value.outcome[OFFER_EMPTY],
+         value.outcome[OFFER_MOVING],
+         value.outcome[OFFER_BUSY],
+         value.outcome[OFFER_SLOTS],
+         value.outcome[OFFER_SETTLE],
+         value.outcome[OFFER_CAP],
+         value.outcome[OFFER_FREE],
+         value.outcome[OFFER_BUDGET],
+         value.outcome[OFFER_PORT],
+         value.outcome[OFFER_TAKEN]
+         ));
+    tally[host] = '{default: 0, outcome: '{default: 0}};
+  endtask
+
+  function automatic int unsigned host_threshold_of(int host);
+`ifndef GX_TB_LOOPBACK
+    return tb.u_dut.u_top.u_policy.u_auto.threshold[host];
+`else
+    return 0;
+`endif
   endfunction
 
   // Regions of the table and the lists, one after another below the frames
@@ -228,6 +420,9 @@ module gx_test_zipf;
 
     // Eight epochs of warm-up, then the measured window
     feeding = 1'b1;
+    for (int host = 0; host < GX_MAX_HOSTS; host++)
+      tally[host] = '{default: 0, outcome: '{default: 0}};
+    counting = 1'b1;
     fork
       feeder();
     join_none
@@ -253,6 +448,7 @@ module gx_test_zipf;
                occupancy
                ));
         end
+        report_host(host, advances);
       end
       if (advances == WARM_EPOCHS) begin
         window_start_reads = reads;
