@@ -185,6 +185,7 @@ module gx_policy_auto
   logic [NEED_W-1:0] s2_need;
   logic s2_round_up;
   logic [GX_POOL_PAGE_W-1:0] s2_page;
+  logic [GX_SKETCH_W-1:0] s2_count;
   logic s2_qualifies;
   logic [NEED_W-1:0] need;
   logic round_up;
@@ -194,18 +195,39 @@ module gx_policy_auto
   kind_e s3_kind;
   logic [HOST_INDEX_W-1:0] s3_host;
   logic [GX_POOL_PAGE_W-1:0] s3_page;
+  logic [GX_SKETCH_W-1:0] s3_count;
   logic s3_qualifies;
   logic s3_inserted;
   logic [PINS-1:0] s3_pin_match;
   logic [SLOTS-1:0] s3_flight_match;
   logic s3_blocked;
 
-  // Stage 4: decision on a hot candidate
+  // Stage 4: hot candidate against the host's best
   logic s4_valid;
   logic [HOST_INDEX_W-1:0] s4_host;
   logic [GX_POOL_PAGE_W-1:0] s4_page;
+  logic [GX_SKETCH_W-1:0] s4_count;
   logic s4_qualifies;
   logic s4_blocked;
+  logic s4_entering;
+  logic s4_usable;
+
+  // Best qualifying candidate of each host, and the pick among hosts
+  logic [HOSTS-1:0] best_valid;
+  logic [GX_POOL_PAGE_W-1:0] best_page[HOSTS];
+  logic [GX_SKETCH_W-1:0] best_count[HOSTS];
+  logic [HOSTS-1:0] best_load;
+  logic [HOSTS-1:0] best_keep;
+  logic [HOSTS-1:0] best_drop;
+  logic [GX_SKETCH_W-1:0] s2_best_count;
+  logic s2_best_meets;
+  logic [HOSTS-1:0] promote_room;
+  logic [HOSTS-1:0] covering;
+  logic [HOSTS-1:0] headroom_two;
+  logic [HOSTS-1:0] swap_room;
+  logic [HOSTS-1:0] pick_request;
+  logic [HOST_INDEX_W-1:0] pick_host;
+  logic pick_valid;
   logic hot_ready;
   logic promote_go;
   logic swap_start;
@@ -435,7 +457,7 @@ module gx_policy_auto
       swap_pending <= 1'b0;
     end else if (swap_start) begin
       swap_pending <= 1'b1;
-      swap_host <= s4_host;
+      swap_host <= pick_host;
     end
   end
 
@@ -495,6 +517,13 @@ module gx_policy_auto
 
   // Stage 3: compare the page with the pins and the flights
   assign s2_page = (s2_kind == KIND_HOT) ? cand_data.page : s2_take_page;
+  assign s2_count = cand_data.count;
+
+  // Check the held best of the host against the same bound
+  // The bound rises through the epoch, so a held page must keep up with it.
+  assign s2_best_count = best_count[s2_host];
+  assign s2_best_meets = s2_round_up ? NEED_W'(s2_best_count) > s2_need :
+      NEED_W'(s2_best_count) >= s2_need;
   assign s2_qualifies = cand_data.valid && (s2_round_up ? NEED_W'(cand_data.count) > s2_need :
       NEED_W'(cand_data.count) >= s2_need);
 
@@ -511,6 +540,7 @@ module gx_policy_auto
   always_ff @(posedge clk) begin
     s3_host <= s2_host;
     s3_page <= s2_page;
+    s3_count <= s2_count;
     s3_qualifies <= s2_qualifies;
     s3_inserted <= insert_valid && insert_page == s2_page;
     for (int pin = 0; pin < PINS; pin++) begin
@@ -537,18 +567,121 @@ module gx_policy_auto
   always_ff @(posedge clk) begin
     s4_host <= s3_host;
     s4_page <= s3_page;
+    s4_count <= s3_count;
     s4_qualifies <= s3_qualifies;
     s4_blocked <= s3_blocked;
   end
 
+  // A page entering the flight table in this cycle is caught here
+  assign s4_entering = insert_valid && insert_page == s4_page;
+  assign s4_usable   = s4_valid && s4_qualifies && !s4_blocked && !s4_entering;
+
+  // Keep the hottest qualifying candidate of each host
+  // A promotion waits for the request port, which opens about once per copy
+  // while the flight table is full. Holding the best candidate seen since the
+  // last promotion, instead of taking whichever candidate the walk reaches
+  // when the port opens, promotes the hottest pages first. The walk refreshes
+  // the held page, and drops it once it no longer qualifies.
+  always_comb begin
+    for (int host = 0; host < HOSTS; host++) begin
+      logic here;
+      logic same;
+      here = s4_valid && s4_host == HOST_INDEX_W'(host);
+      same = best_valid[host] && best_page[host] == s4_page;
+      best_load[host] = here && s4_usable && !same &&
+          (!best_valid[host] || s4_count > best_count[host]);
+      best_keep[host] = here && s4_usable && same;
+      best_drop[host] = (here && same && !s4_usable) ||
+          (insert_valid && best_valid[host] && insert_page == best_page[host]) ||
+          (s2_valid && s2_kind == KIND_HOT && s2_host == HOST_INDEX_W'(host) && !s2_best_meets);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_valid <= '0;
+      for (int host = 0; host < HOSTS; host++) begin
+        best_page[host]  <= '0;
+        best_count[host] <= '0;
+      end
+    end else if (epoch_advance || init_start) begin
+      best_valid <= '0;
+    end else begin
+      for (int host = 0; host < HOSTS; host++) begin
+        if (best_load[host]) begin
+          best_valid[host] <= 1'b1;
+          best_page[host]  <= s4_page;
+          best_count[host] <= s4_count;
+        end else if (best_drop[host]) begin
+          best_valid[host] <= 1'b0;
+        end else if (best_keep[host]) begin
+          best_count[host] <= s4_count;
+        end
+      end
+    end
+  end
+
+  // Flag the hosts whose moves to near in flight cover part of their reservation
+  // The end of such a move lowers the headroom of every other host, and it can
+  // end in the very cycle of a decision, before the sums have seen it. While
+  // one is in flight, another host is promoted only with a headroom of two.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      covering <= '0;
+    end else begin
+      for (int host = 0; host < HOSTS; host++) begin
+        covering[host] <= pending_near[host] != '0 && reservation[host] > occupancy[host];
+      end
+    end
+  end
+
+  // Flag the hosts that can take a promotion or start a swap
+  // The requests of the pick lag by a cycle. A picked host is checked again
+  // on the current flags, so the lag can only delay a move.
+  always_comb begin
+    for (int host = 0; host < HOSTS; host++) begin
+      logic others_covering;
+      others_covering = (covering & ~(HOSTS'(1) << host)) != '0;
+      headroom_two[host] = headroom[host] > GX_COUNT_W'(1);
+      promote_room[host] = headroom[host] != '0 && budget_one[host] &&
+          (headroom_two[host] || !others_covering);
+      swap_room[host] = swap_needed[host] && cold_valid[host] && !swap_pending;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_request <= '0;
+    end else begin
+      for (int host = 0; host < HOSTS; host++) begin
+        pick_request[host] <= best_valid[host] && slot_room[host] &&
+            (promote_room[host] || swap_room[host]);
+      end
+    end
+  end
+
+  // Take the hosts in turn
+  gx_rr_arb #(
+      .N(HOSTS)
+  ) u_pick_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(pick_request),
+      .advance(promote_go || swap_start),
+      // verilator lint_off PINCONNECTEMPTY
+      .grant(),
+      // verilator lint_on PINCONNECTEMPTY
+      .grant_index(pick_host),
+      .grant_valid(pick_valid)
+  );
+
   // Promote, or demote first with a swap
-  assign hot_ready = s4_valid && s4_qualifies && !s4_blocked && regs.promote_enable &&
-      !threshold_busy && slot_room[s4_host] && settled;
+  assign hot_ready = pick_valid && best_valid[pick_host] && regs.promote_enable &&
+      !threshold_busy && slot_room[pick_host] && settled;
   // A take on its way to the hold register keeps the port for its demotion
-  assign promote_go = hot_ready && headroom[s4_host] != '0 && budget_one[s4_host] &&
-      issue_allowed && !epoch_advance && !take_busy && !cap_go;
-  assign swap_start = hot_ready && swap_needed[s4_host] && cold_valid[s4_host] && !take_busy &&
-      !swap_pending;
+  assign promote_go = hot_ready && promote_room[pick_host] && issue_allowed && !epoch_advance &&
+      !take_busy && !cap_go;
+  assign swap_start = hot_ready && !promote_room[pick_host] && swap_room[pick_host] && !take_busy;
 
   // Hold a taken cold candidate until it is demoted or dropped
   always_ff @(posedge clk or negedge rst_n) begin
@@ -597,8 +730,8 @@ module gx_policy_auto
       issue.dst_tier = GX_TIER_FAR;
     end else begin
       issue.reason = GX_MREQ_PROMOTE;
-      issue.host = GX_HOST_W'(s4_host);
-      issue.page = s4_page;
+      issue.host = GX_HOST_W'(pick_host);
+      issue.page = best_page[pick_host];
       issue.dst_tier = GX_TIER_NEAR;
     end
   end
@@ -656,7 +789,21 @@ module gx_policy_auto
   a_promote_enabled :
   assert property (@(posedge clk) disable iff (!rst_n)
     issue_valid && issue.reason == GX_MREQ_PROMOTE |-> regs.promote_enable && !threshold_busy &&
-        threshold[s4_host] != NO_THRESHOLD);
+        threshold[pick_host] != NO_THRESHOLD);
+
+  // A held candidate is a page that qualified, is not moving and was never held twice
+  a_best_promoted_once :
+  assert property (@(posedge clk) disable iff (!rst_n) promote_go |=> !best_valid[$past(
+      pick_host
+  )] || best_page[$past(
+      pick_host
+  )] != $past(
+      issue.page
+  ));
+
+  a_best_has_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    promote_go |-> best_count[pick_host] != '0 && headroom[pick_host] != '0 && budget_one[pick_host]);
 
   a_budget_spent :
   assert property (@(posedge clk) disable iff (!rst_n)
