@@ -81,6 +81,8 @@ module gx_hot_sketch
   columns_t add_column;
   counts_t row_data;
   counts_t add_count;
+  counts_t add_raised;
+  logic [GX_SKETCH_W-1:0] add_min;
   counts_t add_next;
   logic [ROWS-1:0] forward_write;
   logic [ROWS-1:0] forward_hold;
@@ -201,7 +203,23 @@ module gx_hot_sketch
       end else begin
         add_count[row] = '0;
       end
-      add_next[row] = (add_count[row] == COUNT_MAX) ? COUNT_MAX : add_count[row] + GX_SKETCH_W'(1);
+      add_raised[row] = (add_count[row] == COUNT_MAX) ? COUNT_MAX :
+          add_count[row] + GX_SKETCH_W'(1);
+    end
+  end
+
+  // Raise only the counters at the page's smallest count
+  // The others already count more than this page had, so leaving them keeps
+  // the pages that share them from gaining its samples.
+  always_comb begin
+    add_min = add_count[0];
+    for (int row = 1; row < ROWS; row++) begin
+      if (add_count[row] < add_min) begin
+        add_min = add_count[row];
+      end
+    end
+    for (int row = 0; row < ROWS; row++) begin
+      add_next[row] = (add_count[row] == add_min) ? add_raised[row] : add_count[row];
     end
   end
 
@@ -290,6 +308,12 @@ module gx_hot_sketch
 
   a_estimate_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) estimate_valid |-> estimate != '0);
+
+  a_estimate_one_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    add_valid |=> write_min == COUNT_MAX || write_min == $past(
+      add_min
+  ) + GX_SKETCH_W'(1));
 
   a_estimate_is_min :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> min_below_all && min_taken);

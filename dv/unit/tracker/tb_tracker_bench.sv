@@ -796,8 +796,15 @@ module tb_tracker_bench
           first_touches,
           second_touches
           ));
-    check(model.counter[chan][0][column_of(first, 0)] == first_touches + second_touches,
-          "row sharing: the row 0 counter holds both pages");
+    // The first page leads throughout, so the second never reaches the shared
+    // counter and leaves it alone
+    check(model.counter[chan][0][column_of(first, 0)] == first_touches, $sformatf(
+          "row sharing: the row 0 counter holds %0d, expected the first page's %0d touches",
+          model.counter[chan][0][column_of(
+              first, 0
+          )],
+          first_touches
+          ));
   endtask
 
   // One page past the top of its counters

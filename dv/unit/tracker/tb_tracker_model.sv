@@ -85,12 +85,13 @@ package tb_tracker_model_pkg;
     endfunction
 
     // Sketch and histogram part of a sample; returns the estimate
+    // Conservative update: only the counters at the page's smallest count rise.
     function int count_sample(int host, int page, int chan);
-      int estimate = COUNT_MAX + 1;
+      int smallest = peek(page, chan);
+      int estimate = (smallest < COUNT_MAX) ? smallest + 1 : COUNT_MAX;
       for (int row = 0; row < rows; row++) begin
         int col = column(page, row);
-        if (counter[chan][row][col] < COUNT_MAX) counter[chan][row][col]++;
-        if (counter[chan][row][col] < estimate) estimate = counter[chan][row][col];
+        if (counter[chan][row][col] == smallest) counter[chan][row][col] = estimate;
       end
       for (int bin = 0; bin < BINS; bin++) begin
         if (estimate == (1 << bin) && current[host][bin] < BIN_MAX) current[host][bin]++;
