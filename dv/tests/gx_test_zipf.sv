@@ -45,14 +45,12 @@ module gx_test_zipf;
     OFFER_EMPTY,
     OFFER_THRESHOLD,
     OFFER_MOVING,
-    OFFER_BUSY,
     OFFER_SLOTS,
-    OFFER_SETTLE,
     OFFER_CAP,
     OFFER_FREE,
     OFFER_BUDGET,
-    OFFER_PORT,
-    OFFER_TAKEN,
+    OFFER_KEPT,
+    OFFER_PASSED,
     OFFER_OUTCOMES
   } offer_e;
 
@@ -66,6 +64,8 @@ module gx_test_zipf;
     longint unsigned committed_near;
     longint unsigned committed_far;
     longint unsigned samples;
+    longint unsigned wait_flights;
+    longint unsigned wait_other;
   } tally_t;
 
   bit counting;
@@ -201,23 +201,21 @@ module gx_test_zipf;
   endfunction
 
 `ifndef GX_TB_LOOPBACK
-  // Sort every hot candidate that reaches the decision stage by the first reason that holds it
-  // back, in the order of the policy engine's own conditions
+  // Sort every hot candidate that reaches the host's best register by the first reason that
+  // holds it back, in the order of the policy engine's own conditions
   function automatic offer_e offer_outcome(int host);
     if (!tb.u_dut.u_top.u_policy.u_auto.s4_qualifies) return OFFER_THRESHOLD;
     if (tb.u_dut.u_top.u_policy.u_auto.s4_blocked) return OFFER_MOVING;
-    if (!tb.u_dut.u_top.u_policy.u_auto.regs.promote_enable ||
-        tb.u_dut.u_top.u_policy.u_auto.threshold_busy)
-      return OFFER_BUSY;
     if (!tb.u_dut.u_top.u_policy.u_auto.slot_room[host]) return OFFER_SLOTS;
-    if (!tb.u_dut.u_top.u_policy.u_auto.settled) return OFFER_SETTLE;
     if (tb.u_dut.u_top.u_policy.u_auto.headroom[host] == 0) begin
       if (tb.u_dut.u_top.u_policy.u_quota.cap_margin[host] <= 0) return OFFER_CAP;
       return OFFER_FREE;
     end
     if (!tb.u_dut.u_top.u_policy.u_auto.budget_one[host]) return OFFER_BUDGET;
-    if (!tb.u_dut.u_top.u_policy.u_auto.promote_go) return OFFER_PORT;
-    return OFFER_TAKEN;
+    if (tb.u_dut.u_top.u_policy.u_auto.best_load[host] ||
+        tb.u_dut.u_top.u_policy.u_auto.best_keep[host])
+      return OFFER_KEPT;
+    return OFFER_PASSED;
   endfunction
 
   // Count candidates, moves and commits while the run is measured
@@ -235,6 +233,14 @@ module gx_test_zipf;
         host = tb.u_dut.u_top.u_policy.u_auto.s4_host;
         tally[host].offered++;
         tally[host].outcome[offer_outcome(host)]++;
+      end
+      for (host = 0; host < plan.hosts; host++) begin
+        if (tb.u_dut.u_top.u_policy.u_auto.best_valid[host] &&
+            !(tb.u_dut.u_top.u_policy.u_auto.promote_go &&
+              tb.u_dut.u_top.u_policy.u_auto.pick_host == host)) begin
+          if (&tb.u_dut.u_top.u_policy.flight_valid) tally[host].wait_flights++;
+          else tally[host].wait_other++;
+        end
       end
       if (tb.u_dut.u_top.u_policy.u_auto.issue_valid) begin
         host = tb.u_dut.u_top.u_policy.u_auto.issue.host;
@@ -305,8 +311,8 @@ module gx_test_zipf;
     note($sformatf(
          {
            "epoch %0d host %0d: %0d candidates offered, held back by: empty %0d, threshold %0d, ",
-           "moving %0d, busy %0d, slots %0d, settle %0d, cap %0d, free frames %0d, budget %0d, ",
-           "port %0d, promoted %0d"
+           "moving %0d, slots %0d, cap %0d, free frames %0d, budget %0d, ",
+           "kept as the best %0d, passed for a hotter one %0d"
          },
          epoch_number,
          host,
@@ -314,14 +320,19 @@ module gx_test_zipf;
          value.outcome[OFFER_EMPTY],
          value.outcome[OFFER_THRESHOLD] - value.outcome[OFFER_EMPTY],
          value.outcome[OFFER_MOVING],
-         value.outcome[OFFER_BUSY],
          value.outcome[OFFER_SLOTS],
-         value.outcome[OFFER_SETTLE],
          value.outcome[OFFER_CAP],
          value.outcome[OFFER_FREE],
          value.outcome[OFFER_BUDGET],
-         value.outcome[OFFER_PORT],
-         value.outcome[OFFER_TAKEN]
+         value.outcome[OFFER_KEPT],
+         value.outcome[OFFER_PASSED]
+         ));
+    note($sformatf(
+         "epoch %0d host %0d: best candidate held %0d cycles with the flight table full, %0d otherwise",
+         epoch_number,
+         host,
+         value.wait_flights,
+         value.wait_other
          ));
     tally[host] = '{default: 0, outcome: '{default: 0}};
   endtask
