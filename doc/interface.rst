@@ -499,8 +499,11 @@ far access of its pool page. The tracker samples one far access in
 2^``SAMPLE_LOG2``, chosen by an LFSR. With ``SAMPLE_LOG2`` 0 every far access
 is sampled. Each far channel has its own count-min sketch of 4 rows of 1,024
 counters (16 bits, saturating) for the accesses to frames on that channel. A
-sample increments the counter of its page in each row, and the page's estimate
-is the smallest of the four counters after the increment. Row r uses column
+sample finds the smallest of its page's four counters and raises by one every
+one of them that holds that value (a conservative update). The page's estimate
+is the new smallest value, so it grows by exactly one per sample, and a counter
+shared with a hotter page takes none of the colder page's samples. Row r uses
+column
 ``p[9:0] ^ rotl10(p[19:10], r) ^ rotl10(p[28:20], 3 * r)`` of page p, where
 ``rotl10`` rotates a 10-bit value left and ``p[28:20]`` is taken as a 10-bit
 value. Pages 0 to 1,023 therefore never share a counter, and two pages that
@@ -593,9 +596,20 @@ epoch. T is readable in ``HOST_THRESHOLD``.
 During the epoch the engine visits the hot candidates of every host in turn, one
 per cycle. With ``POLICY_CTRL.PROMOTE`` set, a candidate of page p with estimate
 e qualifies when ``e * 2^EPOCH_PERIOD_LOG2 >= 2^T * max(t, 2^(EPOCH_PERIOD_LOG2 - 4))``,
-where t counts the cycles since the epoch began. A qualifying candidate is
-promoted when the host has budget and headroom, p is not pinned, and no
-migration of p is requested or running. A host at its cap with
+where t counts the cycles since the epoch began, and p is not pinned and no
+migration of p is requested or running. Each host keeps the qualifying
+candidate with the highest estimate seen since its last promotion. A newer
+candidate replaces it only with a higher estimate, a later visit of the same
+page updates its estimate, and the kept page is dropped when a visit finds that
+it no longer qualifies, when a migration of it is requested, and at every epoch
+advance. The kept page is promoted when the host has budget and headroom. Hosts
+with a kept page take turns at the migration request port, so the hottest page
+of each host is promoted first even while copies are the bottleneck.
+
+While another host's move to near that covers part of that host's reservation
+is in flight, a promotion needs a headroom of 2. Such a move can end in the
+cycle of the decision, and its end takes one frame from every other host's
+headroom. A host at its cap with
 ``POLICY_CTRL.SWAP`` set first demotes its coldest candidate, if its occupancy
 stays at or above its reservation and it has budget for both moves. Each
 promotion and each swap demotion uses one unit of budget. When a promotion

@@ -289,11 +289,14 @@ sampled touches compete for a sketch. A round-robin arbiter per far channel
 takes one of them, and the others are counted in ``sample_drops``.
 
 The sketch keeps each row in a ``gx_ram_1r1w`` of 1,024 16-bit words and
-updates it by read, add and write. Counts on their way into the rows are
-forwarded from the write stage and the stage after it, because a read in the
-cycle of a write returns the old word. The rows are never cleared. A register
-of one bit per row and column marks the counters written in the current epoch,
-and a counter whose bit is clear reads as zero.
+updates it by read, add and write. A row is not read in a cycle in which the
+write stage writes the same column, because the RAM must never read an address
+that it is writing. The count of such a skipped read is forwarded from the
+stage after the write. Counts in the write stage are forwarded too. The add
+stage takes the smallest of the four counts and raises only the counts equal to
+it. The rows are never cleared. A register of one bit per row and column marks
+the counters written in the current epoch, and a counter whose bit is clear
+reads as zero.
 
 Each table holds the page and valid flag of its 64 entries by number, and an
 order list of estimate and entry number kept sorted in a shift register.
@@ -325,7 +328,7 @@ at the match stage, so every sample counts in the epoch of its touch.
    * - 2
      - Row read, written-counter bits read
    * - 3
-     - Forwarding, saturating increment
+     - Forwarding, smallest count, saturating increment of the smallest counts
    * - 4
      - Row write, written-counter bits set, minimum of the rows
    * - 5
@@ -370,6 +373,17 @@ advance, once the tracker shows the finished histograms, it compares one host's
 bins with that host's headroom per cycle and stores the threshold. It then
 reads one hot candidate per cycle, hosts in turn. It shifts the elapsed time by
 the threshold and by the period, so the qualifying test is a 17-bit compare.
+The same bound is compared with the estimate of the host's kept candidate in
+that cycle, which drops a kept page that has fallen behind.
+
+The kept candidate of each host sits in a register with its page and estimate.
+A candidate that leaves the pin and flight compare replaces it after a 16-bit
+compare. A round-robin arbiter over the hosts with a kept page, budget, and
+headroom or a swap to start picks the host for the request port. Its requests
+are registered, and the picked host is checked again on the current flags, so
+the lag can only delay a promotion. A host whose move to near covers part of
+its reservation is flagged one cycle after its counters change, which the
+settle count covers.
 
 Hot candidates and cold pages taken from the scanner share one compare stage
 against the pin and flight tables. A taken page waits in a hold register until
