@@ -27,15 +27,23 @@ data corruption or hang.
        issue.
    * - Zipf target
      - Missed target, failing test
-     - After eight epochs, ``gx_top_zipf_large`` serves 72.1% of reads from
-       near at its reduced size (two hosts of 1,024 pages), and one host of
-       65,536 pages is served 73.4%, against a target of 85%. The hottest
-       pages of the same number would serve 84.0% and 80.1%, so the choice of
-       pages loses part of the share, and too few pages move. The full-size
-       host gains about 900 near pages per epoch of 2^18 cycles, one every 290
-       cycles, while the class share of 2,048 lets two far channels copy a page
-       every 64 cycles. The hottest 12,400 pages carry 85% of its reads. The
-       eight-host full size has not been run. The test stays in
+     - After eight epochs, ``gx_top_zipf_large`` serves 76.5% of reads from
+       near at its reduced size (two hosts of 1,024 pages, epochs of 2^14
+       cycles), against a target of 85%. At full size, one host of 65,536
+       pages on the large build is served 74.0% (``make perf``,
+       ``gx_top_zipf_full_one_large``), and two hosts on the small build
+       58.3% (``gx_top_zipf_full_small``). Most of the loss is the number of
+       pages moved. The flight table is full for 94% to 99% of every epoch,
+       so promotions wait for copies to end. At the reduced size each host
+       gains about 30 near pages per epoch and holds 220 after eight epochs,
+       which would serve 79% if they were the hottest, while 344 pages are
+       needed for 85%. The first epoch promotes almost nothing, because no
+       histogram exists until it ends. The choice of pages costs 1.7 points
+       at the reduced size (77.4% for the pages held, 79.1% for the hottest
+       pages of the same number) and 6.0 points at full size (74.1% and
+       80.1% with 7,123 pages). There a page of rank 12,000 is sampled about
+       once in eight epochs, so the sketch of a single epoch cannot rank it.
+       The eight-host full size has not been run. The test stays in
        ``dv/tests.list`` marked as a known issue.
    * - Copy rate
      - Observation

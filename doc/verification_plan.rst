@@ -291,8 +291,12 @@ from the test name. Random stimulus comes from ``$urandom`` of that seed.
    * - ``zipf``
      - Zipf 0.99 reads with automatic promotion, and the share of reads
        served from the near tier after eight epochs, counted at the near
-       channels. Large build only. It runs two hosts of 1,024 pages by
-       default and every host with 65,536 pages with ``+zipf_full``
+       channels. It runs two hosts of 1,024 pages by default and every host
+       with 65,536 pages with ``+zipf_full``. Every epoch it reports, for each
+       host, the promotions, demotions and swaps, the share of the host's
+       reads that its near pages take against the hottest pages of the same
+       number, and the hot candidates offered with the first reason that held
+       each back
    * - ``isolation``
      - Large build only. Victims' bandwidth and latency under an aggressor,
        their share of the near channels and the class share, as described in
@@ -604,16 +608,42 @@ self-tests also pass on Verilator, on both builds.
      - 4.00 translations per cycle, 1.00 on each bank
    * - ``zipf``
      - fail
-     - not run
-     - 72.1% of reads served from near after eight epochs at the reduced
+     - not run in ``make test``
+     - 76.5% of reads served from near after eight epochs at the reduced
        size, target 85%
 
-The Zipf target was also measured at full size for one host
-(``+zipf_full +zipf_hosts=1``: 65,536 pages, a cap of 32,768, epochs of 2^18
-cycles). After eight epochs it held 7,144 near pages and served 73.4% of its
-reads from near, against 85%. The run takes about 2.4 million cycles and 9
-minutes. The full size with all eight hosts needs epochs of 2^21 cycles, about
-19 million cycles in all, and has not been run. ``init_state`` on both
+The Zipf target was also measured at full size with ``make perf``, with
+65,536 pages and a cap of 32,768 for each host, sampling one far access in
+two, a class share of 2,048 and reads at 12% of cycles.
+
+.. list-table:: Zipf runs at full size
+   :header-rows: 1
+
+   * - Make target (test)
+     - Build, hosts
+     - Epoch
+     - Near pages a host
+     - Near share, hottest pages of that number
+     - Served from near
+   * - ``make perf`` (``gx_top_zipf_full_one_large``)
+     - large, 1
+     - 2^18 cycles
+     - 7,123
+     - 74.1%, 80.1%
+     - 74.0%
+   * - ``make perf PERF_TESTS=gx_top_zipf_full_small``
+     - small, 2
+     - 2^18 cycles
+     - 945 and 947
+     - 58.5% and 58.8%, 62.3%
+     - 58.3%
+
+Each run takes about 2.4 million cycles, 12 minutes on the small build and
+about 45 minutes on the large build on a loaded machine. The small build has
+one far channel and two migration slots, so it moves about a quarter of the
+pages that the large build moves. The large build with two or more hosts needs
+epochs of 2^19 cycles or more, and the full size with all eight hosts needs
+2^21 cycles, about 19 million cycles in all. Neither has been run. ``init_state`` on both
 builds and ``reset`` on the large build also pass from a random initial state of
 the block, run by hand with the simulator's random-state option, which the test
 runner does not pass yet.
