@@ -1333,6 +1333,78 @@ module gx_tiering_tb;
     check_status("refill", 1'b1);
   endtask
 
+  // The hottest kept candidate of each host goes first
+  // With no headroom the walk sees every candidate, so when the cap is raised
+  // each host's first promotion must be its highest count, whatever entry
+  // holds it.
+  task automatic test_hottest_first();
+    page_t hottest[2];
+    int unsigned best[2];
+    int limit;
+    $display("[%0d] test: the hottest kept candidate of each host goes first", cycle);
+    for (int host = 0; host < 2; host++) begin
+      run_quota(host, 0, 60, 60);
+    end
+    for (int host = 0; host < HOSTS; host++) begin
+      shape_histogram(host, 0, headroom_of(host, free_now()));
+    end
+    advance_epoch("hottest first");
+    for (int host = 0; host < 2; host++) begin
+      run_quota(host, 0, 0, 60);
+      best[host] = 0;
+      for (int index = 0; index < 24; index++) begin
+        int unsigned count;
+        int unsigned entry;
+        page_t page;
+        count = 100 * (((index * 7 + host * 5) % 24) + 1);
+        entry = (index * 37 + host * 11) % CANDIDATES;
+        page  = page_of(host, 300 + index);
+        u_tracker.put(host, entry, page, count);
+        if (count > best[host]) begin
+          best[host] = count;
+          hottest[host] = page;
+        end
+      end
+    end
+    clear_counts();
+    set_policy(PROMOTE);
+    repeat (2 * CANDIDATES * HOSTS) @(posedge clk);
+    check(count_requests(GX_MREQ_PROMOTE, 0, 1'b1) == 0 && count_requests(GX_MREQ_PROMOTE, 1, 1'b1
+          ) == 0, "no promotion without headroom");
+    for (int host = 0; host < 2; host++) begin
+      run_quota(host, 0, 60, 60);
+    end
+    limit = 2000;
+    while ((count_requests(
+        GX_MREQ_PROMOTE, 0, 1'b1
+    ) == 0 || count_requests(
+        GX_MREQ_PROMOTE, 1, 1'b1
+    ) == 0) && limit > 0) begin
+      @(posedge clk);
+      limit--;
+    end
+    for (int host = 0; host < 2; host++) begin
+      int first;
+      first = -1;
+      foreach (requests[index]) begin
+        if (first < 0 && requests[index].request.reason == GX_MREQ_PROMOTE &&
+            32'(requests[index].request.host) == host) begin
+          first = index;
+        end
+      end
+      check(first >= 0 && requests[first].request.page == hottest[host], $sformatf(
+            "host %0d promotes its count of %0d first (page %0d, first request %0d)",
+            host,
+            best[host],
+            hottest[host],
+            (first >= 0) ? requests[first].request.page : -1
+            ));
+    end
+    set_policy(0);
+    wait_engine_idle(4000);
+    check_forgets("hottest first");
+  endtask
+
   task automatic test_elapsed_scaling();
     $display("[%0d] test: qualification scaled to the elapsed part of the epoch", cycle);
     run_quota(6, 0, 90, 60);
@@ -1934,6 +2006,8 @@ module gx_tiering_tb;
     test_thresholds();
     reset_block();
     test_promotions();
+    reset_block();
+    test_hottest_first();
     reset_block();
     test_elapsed_scaling();
     reset_block();
