@@ -220,12 +220,16 @@ module gx_policy_auto
   logic [HOSTS-1:0] best_keep;
   logic [HOSTS-1:0] best_drop;
   logic [GX_SKETCH_W-1:0] s2_best_count;
+  logic s2_hot;
+  logic s2_best_same;
   logic s2_best_meets;
   logic [HOSTS-1:0] promote_room;
   logic [HOSTS-1:0] covering;
   logic [HOSTS-1:0] headroom_two;
   logic [HOSTS-1:0] swap_room;
   logic [HOSTS-1:0] pick_request;
+  logic [HOST_INDEX_W-1:0] grant_host;
+  logic grant_valid;
   logic [HOST_INDEX_W-1:0] pick_host;
   logic pick_valid;
   logic hot_ready;
@@ -520,10 +524,13 @@ module gx_policy_auto
   assign s2_count = cand_data.count;
 
   // Check the held best of the host against the same bound
-  // The bound rises through the epoch, so a held page must keep up with it.
+  // The bound rises through the epoch, so a held page must keep up with it. A
+  // read of the held page itself brings its latest estimate.
+  assign s2_hot = s2_valid && s2_kind == KIND_HOT;
   assign s2_best_count = best_count[s2_host];
-  assign s2_best_meets = s2_round_up ? NEED_W'(s2_best_count) > s2_need :
-      NEED_W'(s2_best_count) >= s2_need;
+  assign s2_best_same = cand_data.valid && best_page[s2_host] == cand_data.page;
+  assign s2_best_meets = s2_best_same ? s2_qualifies : s2_round_up ?
+      NEED_W'(s2_best_count) > s2_need : NEED_W'(s2_best_count) >= s2_need;
   assign s2_qualifies = cand_data.valid && (s2_round_up ? NEED_W'(cand_data.count) > s2_need :
       NEED_W'(cand_data.count) >= s2_need);
 
@@ -593,7 +600,7 @@ module gx_policy_auto
       best_keep[host] = here && s4_usable && same;
       best_drop[host] = (here && same && !s4_usable) ||
           (insert_valid && best_valid[host] && insert_page == best_page[host]) ||
-          (s2_valid && s2_kind == KIND_HOT && s2_host == HOST_INDEX_W'(host) && !s2_best_meets);
+          (s2_hot && s2_host == HOST_INDEX_W'(host) && !s2_best_meets);
     end
   end
 
@@ -671,16 +678,31 @@ module gx_policy_auto
       // verilator lint_off PINCONNECTEMPTY
       .grant(),
       // verilator lint_on PINCONNECTEMPTY
-      .grant_index(pick_host),
-      .grant_valid(pick_valid)
+      .grant_index(grant_host),
+      .grant_valid(grant_valid)
   );
+
+  // Register the pick to keep the arbiter off the request path
+  // A pick that is a cycle old cannot repeat a move, because every move holds
+  // decisions for the settle count.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid <= 1'b0;
+      pick_host  <= '0;
+    end else begin
+      pick_valid <= grant_valid && !(promote_go || swap_start);
+      pick_host  <= grant_host;
+    end
+  end
 
   // Promote, or demote first with a swap
   assign hot_ready = pick_valid && best_valid[pick_host] && regs.promote_enable &&
       !threshold_busy && slot_room[pick_host] && settled;
   // A take on its way to the hold register keeps the port for its demotion
+  // A read of the picked host in flight may drop its page, so the promotion
+  // waits for the cycle after it.
   assign promote_go = hot_ready && promote_room[pick_host] && issue_allowed && !epoch_advance &&
-      !take_busy && !cap_go;
+      !take_busy && !cap_go && !(s2_hot && s2_host == pick_host);
   assign swap_start = hot_ready && !promote_room[pick_host] && swap_room[pick_host] && !take_busy;
 
   // Hold a taken cold candidate until it is demoted or dropped
@@ -791,7 +813,7 @@ module gx_policy_auto
     issue_valid && issue.reason == GX_MREQ_PROMOTE |-> regs.promote_enable && !threshold_busy &&
         threshold[pick_host] != NO_THRESHOLD);
 
-  // A held candidate is a page that qualified, is not moving and was never held twice
+  // A promoted page leaves the host's best register
   a_best_promoted_once :
   assert property (@(posedge clk) disable iff (!rst_n) promote_go |=> !best_valid[$past(
       pick_host

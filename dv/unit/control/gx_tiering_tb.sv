@@ -933,11 +933,14 @@ module gx_tiering_tb;
   endtask
 
   task automatic set_policy(input logic [31:0] value);
-    // Enables take effect in the model first and are withdrawn after the
-    // write, so the model never lags the block toward less permission.
+    // Enables take effect in the model first and are withdrawn a few cycles
+    // after the write, so the model never lags the block toward less
+    // permission. A decision made in the cycle the register changes is shown
+    // a cycle later.
     if (value[0]) m_promote = 1'b1;
     if (value[1]) m_swap = 1'b1;
     write_register(POLICY_CTRL, value);
+    repeat (3) @(posedge clk);
     m_promote = value[0];
     m_swap = value[1];
   endtask
