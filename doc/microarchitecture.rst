@@ -373,17 +373,19 @@ advance, once the tracker shows the finished histograms, it compares one host's
 bins with that host's headroom per cycle and stores the threshold. It then
 reads one hot candidate per cycle, hosts in turn. It shifts the elapsed time by
 the threshold and by the period, so the qualifying test is a 17-bit compare.
-The same bound is compared with the estimate of the host's kept candidate in
-that cycle, which drops a kept page that has fallen behind.
+The same bound is compared in that cycle with the estimate of the host's kept
+candidate, or with the estimate just read when the read is of the kept page,
+which drops a kept page that has fallen behind. A promotion of a host waits
+while a read of that host is in this stage.
 
 The kept candidate of each host sits in a register with its page and estimate.
 A candidate that leaves the pin and flight compare replaces it after a 16-bit
 compare. A round-robin arbiter over the hosts with a kept page, budget, and
-headroom or a swap to start picks the host for the request port. Its requests
-are registered, and the picked host is checked again on the current flags, so
-the lag can only delay a promotion. A host whose move to near covers part of
-its reservation is flagged one cycle after its counters change, which the
-settle count covers.
+headroom or a swap to start picks the host for the request port. Both its
+requests and its pick are registered, and the picked host is checked again on
+the current flags, so the lag can only delay a promotion. A host whose move to
+near covers part of its reservation is flagged one cycle after its counters
+change, which the settle count covers.
 
 Hot candidates and cold pages taken from the scanner share one compare stage
 against the pin and flight tables. A taken page waits in a hold register until
