@@ -609,7 +609,7 @@ self-tests also pass on Verilator, on both builds.
    * - ``zipf``
      - fail
      - not run in ``make test``
-     - 76.5% of reads served from near after eight epochs at the reduced
+     - 76.6% of reads served from near after eight epochs at the reduced
        size, target 85%
 
 The Zipf target was also measured at full size with ``make perf``, with
@@ -628,22 +628,24 @@ two, a class share of 2,048 and reads at 12% of cycles.
    * - ``make perf`` (``gx_top_zipf_full_one_large``)
      - large, 1
      - 2^18 cycles
-     - 7,123
-     - 74.1%, 80.1%
-     - 74.0%
+     - 7,048
+     - 73.9%, 80.0%
+     - 73.8%
    * - ``make perf PERF_TESTS=gx_top_zipf_full_small``
      - small, 2
      - 2^18 cycles
-     - 945 and 947
-     - 58.5% and 58.8%, 62.3%
-     - 58.3%
+     - 946
+     - 58.8% and 59.0%, 62.3%
+     - 58.7%
 
-Each run takes about 2.4 million cycles, 12 minutes on the small build and
-about 45 minutes on the large build on a loaded machine. The small build has
-one far channel and two migration slots, so it moves about a quarter of the
-pages that the large build moves. The large build with two or more hosts needs
-epochs of 2^19 cycles or more, and the full size with all eight hosts needs
-2^21 cycles, about 19 million cycles in all. Neither has been run. ``init_state`` on both
-builds and ``reset`` on the large build also pass from a random initial state of
-the block, run by hand with the simulator's random-state option, which the test
-runner does not pass yet.
+Each run takes about 2.4 million cycles, 9 minutes on the small build and
+20 minutes on the large build on a loaded machine. The small build has one
+channel per tier, and its two hosts together gained about 1,900 near pages in
+eight epochs, against 7,048 for the one host of the large build. The large
+build with two or more hosts needs epochs of 2^19 cycles or more, and the full
+size with all eight hosts needs 2^21 cycles, about 19 million cycles in all.
+Neither has been run.
+
+``init_state`` on both builds and ``reset`` on the large build also pass from a
+random initial state of the block, run by hand with the simulator's
+random-state option, which the test runner does not pass yet.
