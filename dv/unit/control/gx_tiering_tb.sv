@@ -933,11 +933,14 @@ module gx_tiering_tb;
   endtask
 
   task automatic set_policy(input logic [31:0] value);
-    // Enables take effect in the model first and are withdrawn after the
-    // write, so the model never lags the block toward less permission.
+    // Enables take effect in the model first and are withdrawn a few cycles
+    // after the write, so the model never lags the block toward less
+    // permission. A decision made in the cycle the register changes is shown
+    // a cycle later.
     if (value[0]) m_promote = 1'b1;
     if (value[1]) m_swap = 1'b1;
     write_register(POLICY_CTRL, value);
+    repeat (3) @(posedge clk);
     m_promote = value[0];
     m_swap = value[1];
   endtask
@@ -1331,6 +1334,78 @@ module gx_tiering_tb;
           "the aborted promotion was forgotten and is not promoted again (%0d)", promotions[7]));
     check_forgets("refill");
     check_status("refill", 1'b1);
+  endtask
+
+  // The hottest kept candidate of each host goes first
+  // With no headroom the walk sees every candidate, so when the cap is raised
+  // each host's first promotion must be its highest count, whatever entry
+  // holds it.
+  task automatic test_hottest_first();
+    page_t hottest[2];
+    int unsigned best[2];
+    int limit;
+    $display("[%0d] test: the hottest kept candidate of each host goes first", cycle);
+    for (int host = 0; host < 2; host++) begin
+      run_quota(host, 0, 60, 60);
+    end
+    for (int host = 0; host < HOSTS; host++) begin
+      shape_histogram(host, 0, headroom_of(host, free_now()));
+    end
+    advance_epoch("hottest first");
+    for (int host = 0; host < 2; host++) begin
+      run_quota(host, 0, 0, 60);
+      best[host] = 0;
+      for (int index = 0; index < 24; index++) begin
+        int unsigned count;
+        int unsigned entry;
+        page_t page;
+        count = 100 * (((index * 7 + host * 5) % 24) + 1);
+        entry = (index * 37 + host * 11) % CANDIDATES;
+        page  = page_of(host, 300 + index);
+        u_tracker.put(host, entry, page, count);
+        if (count > best[host]) begin
+          best[host] = count;
+          hottest[host] = page;
+        end
+      end
+    end
+    clear_counts();
+    set_policy(PROMOTE);
+    repeat (2 * CANDIDATES * HOSTS) @(posedge clk);
+    check(count_requests(GX_MREQ_PROMOTE, 0, 1'b1) == 0 && count_requests(GX_MREQ_PROMOTE, 1, 1'b1
+          ) == 0, "no promotion without headroom");
+    for (int host = 0; host < 2; host++) begin
+      run_quota(host, 0, 60, 60);
+    end
+    limit = 2000;
+    while ((count_requests(
+        GX_MREQ_PROMOTE, 0, 1'b1
+    ) == 0 || count_requests(
+        GX_MREQ_PROMOTE, 1, 1'b1
+    ) == 0) && limit > 0) begin
+      @(posedge clk);
+      limit--;
+    end
+    for (int host = 0; host < 2; host++) begin
+      int first;
+      first = -1;
+      foreach (requests[index]) begin
+        if (first < 0 && requests[index].request.reason == GX_MREQ_PROMOTE &&
+            32'(requests[index].request.host) == host) begin
+          first = index;
+        end
+      end
+      check(first >= 0 && requests[first].request.page == hottest[host], $sformatf(
+            "host %0d promotes its count of %0d first (page %0d, first request %0d)",
+            host,
+            best[host],
+            hottest[host],
+            (first >= 0) ? requests[first].request.page : -1
+            ));
+    end
+    set_policy(0);
+    wait_engine_idle(4000);
+    check_forgets("hottest first");
   endtask
 
   task automatic test_elapsed_scaling();
@@ -1934,6 +2009,8 @@ module gx_tiering_tb;
     test_thresholds();
     reset_block();
     test_promotions();
+    reset_block();
+    test_hottest_first();
     reset_block();
     test_elapsed_scaling();
     reset_block();
