@@ -171,6 +171,16 @@ module gx_chan
   logic class_write_charge_valid;
   logic [HOST_W-1:0] class_write_charge_host;
 
+  // Copies on pool trackers
+  logic copy_read_ok;
+  logic copy_write_ok;
+  logic class_read_borrow;
+  logic class_write_borrow;
+  logic borrow_free_valid;
+  logic [TRACKER_W-1:0] borrow_free_tracker;
+  logic r_borrowed;
+  logic b_borrowed;
+
   // AXI port
   logic ar_room;
   logic aw_room;
@@ -465,6 +475,18 @@ module gx_chan
       .free_valid(free_valid),
       .free_host(free_host),
       .free_tracker(free_tracker),
+      .copy_read_ok(copy_read_ok),
+      .copy_read_take(class_read_borrow),
+      .copy_write_ok(copy_write_ok),
+      .copy_write_take(class_write_borrow),
+      .copy_free_valid(borrow_free_valid),
+      .copy_free_tracker(borrow_free_tracker),
+      .r_accept(axi_rsp.r_valid && axi_req.r_ready),
+      .r_accept_id(TRACKER_W'(axi_rsp.r.id)),
+      .b_accept(axi_rsp.b_valid && axi_req.b_ready),
+      .b_accept_id(TRACKER_W'(axi_rsp.b.id)),
+      .r_copy(r_borrowed),
+      .b_copy(b_borrowed),
       .hint(hint)
   );
 
@@ -557,6 +579,14 @@ module gx_chan
       .write_data(class_write_data),
       .ar_transfer(ar_class_transfer),
       .aw_transfer(aw_class_transfer),
+      .pool_read_ok(copy_read_ok),
+      .pool_read_tracker(read_tracker),
+      .read_borrow(class_read_borrow),
+      .pool_write_ok(copy_write_ok && !(write_valid && write_drop)),
+      .pool_write_tracker(write_tracker),
+      .write_borrow(class_write_borrow),
+      .borrow_free_valid(borrow_free_valid),
+      .borrow_free_tracker(borrow_free_tracker),
       .read_charge_valid(class_read_charge_valid),
       .read_charge_host(class_read_charge_host),
       .write_charge_valid(class_write_charge_valid),
@@ -568,6 +598,8 @@ module gx_chan
       .b_valid(b_valid && !b_host),
       .b_id(b_id),
       .b_error(b_error),
+      .r_borrowed(r_borrowed),
+      .b_borrowed(b_borrowed),
       .cres_valid(cres_valid),
       .cres(cres)
   );
@@ -581,6 +613,7 @@ module gx_chan
       .clk(clk),
       .rst_n(rst_n),
       .ar_push(class_read_issue || read_issue),
+      .ar_class(class_read_issue),
       .ar_id(class_read_issue ? class_read_tracker : read_tracker),
       .ar_caddr(class_read_issue ? class_read_caddr : read_entry.caddr),
       .ar_room(ar_room),
@@ -606,8 +639,8 @@ module gx_chan
       .axi_rsp(axi_rsp)
   );
 
-  assign r_host = r_valid && 32'(r_id) < POOL;
-  assign b_host = b_valid && 32'(b_id) < POOL;
+  assign r_host = r_valid && 32'(r_id) < POOL && !r_borrowed;
+  assign b_host = b_valid && 32'(b_id) < POOL && !b_borrowed;
 
   // Return sub-queue credits and report held halves
   always_ff @(posedge clk or negedge rst_n) begin

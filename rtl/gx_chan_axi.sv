@@ -12,6 +12,7 @@ module gx_chan_axi
 
     // Read addresses
     input  logic                             ar_push,
+    input  logic                             ar_class,
     input  logic [gx_log2(CFG.trackers)-1:0] ar_id,
     input  logic [           GX_CADDR_W-1:0] ar_caddr,
     output logic                             ar_room,
@@ -55,6 +56,7 @@ module gx_chan_axi
   localparam logic [3:0] AXI_CACHE_NONE = 4'b0000;
 
   typedef struct packed {
+    logic                  class_traffic;
     logic [TRACKER_W-1:0]  id;
     logic [GX_CADDR_W-1:0] caddr;
   } ax_entry_t;
@@ -89,7 +91,7 @@ module gx_chan_axi
       .rst_n(rst_n),
       .push_valid(ar_push),
       .push_ready(ar_room),
-      .push_data('{id: ar_id, caddr: ar_caddr}),
+      .push_data('{class_traffic: ar_class, id: ar_id, caddr: ar_caddr}),
       .pop_valid(ar_valid),
       .pop_ready(axi_rsp.ar_ready),
       .pop_data(ar_head),
@@ -104,7 +106,7 @@ module gx_chan_axi
       .rst_n(rst_n),
       .push_valid(aw_push),
       .push_ready(aw_room),
-      .push_data('{id: aw_id, caddr: aw_caddr}),
+      .push_data('{class_traffic: aw_class, id: aw_id, caddr: aw_caddr}),
       .pop_valid(aw_valid),
       .pop_ready(axi_rsp.aw_ready),
       .pop_data(aw_head),
@@ -160,8 +162,8 @@ module gx_chan_axi
   assign ar_fire = ar_valid && axi_rsp.ar_ready;
   assign aw_fire = aw_valid && axi_rsp.aw_ready;
   assign w_fire = w_valid && (aw_ahead != '0) && axi_rsp.w_ready;
-  assign ar_class_transfer = ar_fire && 32'(ar_head.id) >= POOL;
-  assign aw_class_transfer = aw_fire && 32'(aw_head.id) >= POOL;
+  assign ar_class_transfer = ar_fire && ar_head.class_traffic;
+  assign aw_class_transfer = aw_fire && aw_head.class_traffic;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,6 +230,10 @@ module gx_chan_axi
   end
 
 `ifndef SYNTHESIS
+  a_class_ids :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ar_push && 32'(ar_id) >= POOL |-> ar_class) and (aw_push && 32'(aw_id) >= POOL |-> aw_class));
+
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     axi_req.ar_valid && !axi_rsp.ar_ready |=> axi_req.ar_valid && $stable(

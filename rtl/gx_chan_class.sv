@@ -48,6 +48,16 @@ module gx_chan_class
     input logic ar_transfer,
     input logic aw_transfer,
 
+    // Copies on host pool trackers
+    input  logic                             pool_read_ok,
+    input  logic [gx_log2(CFG.trackers)-1:0] pool_read_tracker,
+    output logic                             read_borrow,
+    input  logic                             pool_write_ok,
+    input  logic [gx_log2(CFG.trackers)-1:0] pool_write_tracker,
+    output logic                             write_borrow,
+    output logic                             borrow_free_valid,
+    output logic [gx_log2(CFG.trackers)-1:0] borrow_free_tracker,
+
     // Table traffic charged to a host
     output logic                          read_charge_valid,
     output logic [gx_log2(CFG.hosts)-1:0] read_charge_host,
@@ -62,6 +72,8 @@ module gx_chan_class
     input logic                             b_valid,
     input logic [gx_log2(CFG.trackers)-1:0] b_id,
     input logic                             b_error,
+    input logic                             r_borrowed,
+    input logic                             b_borrowed,
 
     output logic     cres_valid,
     output gx_cres_t cres
@@ -79,6 +91,7 @@ module gx_chan_class
   localparam int unsigned CLASS = TABLE + COPY;
   localparam int unsigned POOL = CFG.trackers - CLASS;
   localparam int unsigned CLASS_W = gx_log2(CLASS);
+  localparam int unsigned BORROW_W = gx_log2(POOL);
   localparam int unsigned SOURCE_W = GX_SOURCE_W - 2;
   localparam int unsigned SLOT_INDEX_W = gx_log2(CFG.slots);
   localparam int unsigned STARVE_W = 4;
@@ -135,6 +148,9 @@ module gx_chan_class
   logic [GX_SLOT_W-1:0] drop_slot;
   logic [GX_LINE_W-1:0] drop_line;
   logic [STARVE_W-1:0] starve_count;
+  class_info_t borrow_info[POOL];
+  logic [POOL-1:0] borrow_b_done;
+  logic [POOL-1:0] borrow_b_failed;
 
   logic read_allow;
   logic write_allow;
@@ -199,6 +215,7 @@ module gx_chan_class
   logic read_pick_copy;
   logic read_pick_table;
   logic [CLASS_W-1:0] read_class;
+  logic read_on_pool;
 
   logic write_gate;
   logic copy_write_request;
@@ -207,6 +224,8 @@ module gx_chan_class
   logic write_pick_copy;
   logic write_pick_table;
   logic [CLASS_W-1:0] write_class;
+  logic copy_write_own;
+  logic write_on_pool;
 
   logic [CLASS_W-1:0] r_class;
   logic [CLASS_W-1:0] b_class;
@@ -215,6 +234,9 @@ module gx_chan_class
   logic send_r;
   logic send_b;
   logic send_drop;
+  logic borrow_b_any;
+  logic [BORROW_W-1:0] borrow_b_pick;
+  logic send_borrow_b;
 
   if (TABLE < 1 || COPY < 1) begin : g_class_check
     $error("gx_chan_class: both class groups need trackers");
@@ -466,7 +488,7 @@ module gx_chan_class
   // only then. Reads also stop while a write response has waited too long,
   // since read data takes the broadcast first.
   assign read_gate = read_allow && !pending_read && ar_room && (starve_count != STARVE_LIMIT);
-  assign copy_read_ok = copy_read_request && copy_any;
+  assign copy_read_ok = copy_read_request && (copy_any || pool_read_ok);
   assign list_read_ok = read_port_valid && table_any;
   assign read_pick_host = host_pick_valid && (!list_read_ok || last_read_source == SOURCE_LIST);
   assign read_pick_list = list_read_ok && !read_pick_host;
@@ -474,7 +496,9 @@ module gx_chan_class
   assign read_pick_table = read_pick_list || (read_pick_host && !host_pick_copy);
   assign read_issue = read_gate && (read_pick_host || read_pick_list);
   assign read_class = read_pick_copy ? copy_low : table_low;
-  assign read_tracker = TRACKER_W'(POOL) + TRACKER_W'(read_class);
+  assign read_on_pool = read_pick_copy && !copy_any;
+  assign read_borrow = read_issue && read_on_pool;
+  assign read_tracker = read_on_pool ? pool_read_tracker : TRACKER_W'(POOL) + TRACKER_W'(read_class);
   assign read_caddr = read_pick_copy ? token_head.caddr : read_request.caddr;
   assign token_pop = (read_issue && read_pick_copy) || token_drop;
 
@@ -493,12 +517,16 @@ module gx_chan_class
   assign write_gate = write_allow && !pending_write && aw_room && w_room;
   assign table_write_ok = write_port_valid
       && (read_issue && read_pick_table ? table_two : table_any);
-  assign copy_write_ok = copy_write_request && (read_issue && read_pick_copy ? copy_two : copy_any);
+  assign copy_write_own = read_issue && read_pick_copy ? copy_two : copy_any;
+  assign copy_write_ok = copy_write_request && (copy_write_own || pool_write_ok);
   assign write_pick_copy = copy_write_ok && (!table_write_ok || last_write_group == GROUP_TABLE);
   assign write_pick_table = table_write_ok && !write_pick_copy;
   assign write_issue = write_gate && (write_pick_copy || write_pick_table);
   assign write_class = write_pick_copy ? copy_high : table_high;
-  assign write_tracker = TRACKER_W'(POOL) + TRACKER_W'(write_class);
+  assign write_on_pool = write_pick_copy && !copy_write_own;
+  assign write_borrow = write_issue && write_on_pool;
+  assign write_tracker = write_on_pool ? pool_write_tracker
+      : TRACKER_W'(POOL) + TRACKER_W'(write_class);
   assign write_caddr = write_pick_copy ? creq[MIGRATE_PORT].caddr : write_request.caddr;
   assign write_data = write_pick_copy ? creq[MIGRATE_PORT].data : write_port_data;
 
@@ -530,10 +558,25 @@ module gx_chan_class
     end
   end
 
+  always_comb begin
+    borrow_b_pick = '0;
+    for (int t = POOL - 1; t >= 0; t--) begin
+      if (borrow_b_done[t]) begin
+        borrow_b_pick = BORROW_W'(t);
+      end
+    end
+  end
+
   assign b_any = (b_done != '0);
+  assign borrow_b_any = (borrow_b_done != '0);
   assign send_r = r_valid;
   assign send_b = !send_r && b_any;
-  assign send_drop = !send_r && !send_b && drop_valid;
+  assign send_borrow_b = !send_r && !b_any && borrow_b_any;
+  assign send_drop = !send_r && !send_b && !send_borrow_b && drop_valid;
+
+  // Return pool trackers of copies once their response is sent
+  assign borrow_free_valid = (send_r && r_borrowed) || send_borrow_b;
+  assign borrow_free_tracker = send_r ? r_id : TRACKER_W'(borrow_b_pick);
 
   // Update class tracker state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -541,6 +584,8 @@ module gx_chan_class
       class_free <= '1;
       b_done <= '0;
       b_failed <= '0;
+      borrow_b_done <= '0;
+      borrow_b_failed <= '0;
       pending_read <= 1'b0;
       pending_write <= 1'b0;
       last_host_group <= GROUP_TABLE;
@@ -552,18 +597,28 @@ module gx_chan_class
       starve_count <= '0;
     end else begin
       for (int c = 0; c < CLASS; c++) begin
-        if (read_issue && read_class == CLASS_W'(c)) begin
+        if (read_issue && !read_on_pool && read_class == CLASS_W'(c)) begin
           class_free[c] <= 1'b0;
-        end else if (write_issue && write_class == CLASS_W'(c)) begin
+        end else if (write_issue && !write_on_pool && write_class == CLASS_W'(c)) begin
           class_free[c] <= 1'b0;
-        end else if ((send_r && r_class == CLASS_W'(c)) || (send_b && b_pick == CLASS_W'(c))) begin
+        end else if ((send_r && !r_borrowed && r_class == CLASS_W'(c))
+            || (send_b && b_pick == CLASS_W'(c))) begin
           class_free[c] <= 1'b1;
         end
-        if (b_valid && b_class == CLASS_W'(c)) begin
+        if (b_valid && !b_borrowed && b_class == CLASS_W'(c)) begin
           b_done[c]   <= 1'b1;
           b_failed[c] <= b_error;
         end else if (send_b && b_pick == CLASS_W'(c)) begin
           b_done[c] <= 1'b0;
+        end
+      end
+
+      for (int t = 0; t < POOL; t++) begin
+        if (b_valid && b_borrowed && b_id == TRACKER_W'(t)) begin
+          borrow_b_done[t]   <= 1'b1;
+          borrow_b_failed[t] <= b_error;
+        end else if (send_borrow_b && borrow_b_pick == BORROW_W'(t)) begin
+          borrow_b_done[t] <= 1'b0;
         end
       end
 
@@ -594,7 +649,7 @@ module gx_chan_class
       // Count cycles a write response waits behind read data
       // Read data cannot wait, so write responses could otherwise starve when
       // the share lets class reads run every cycle.
-      if (send_b || !b_any) begin
+      if (send_b || send_borrow_b || !(b_any || borrow_b_any)) begin
         starve_count <= '0;
       end else if (starve_count != STARVE_LIMIT) begin
         starve_count <= starve_count + STARVE_W'(1);
@@ -603,8 +658,23 @@ module gx_chan_class
   end
 
   always_ff @(posedge clk) begin
+    for (int t = 0; t < POOL; t++) begin
+      if (read_borrow && pool_read_tracker == TRACKER_W'(t)) begin
+        borrow_info[t] <= '{
+            kind: GX_CLS_COPY_READ,
+            unit: GX_SRC_MIGRATE,
+            source: SOURCE_W'({token_head.slot, token_head.line})
+        };
+      end else if (write_borrow && pool_write_tracker == TRACKER_W'(t)) begin
+        borrow_info[t] <= '{
+            kind: creq[MIGRATE_PORT].kind,
+            unit: creq[MIGRATE_PORT].unit,
+            source: creq[MIGRATE_PORT].source
+        };
+      end
+    end
     for (int c = 0; c < CLASS; c++) begin
-      if (read_issue && read_class == CLASS_W'(c)) begin
+      if (read_issue && !read_on_pool && read_class == CLASS_W'(c)) begin
         if (read_pick_copy) begin
           class_info[c] <= '{
               kind: GX_CLS_COPY_READ,
@@ -618,7 +688,7 @@ module gx_chan_class
               source: read_request.source
           };
         end
-      end else if (write_issue && write_class == CLASS_W'(c)) begin
+      end else if (write_issue && !write_on_pool && write_class == CLASS_W'(c)) begin
         if (write_pick_copy) begin
           class_info[c] <= '{
               kind: creq[MIGRATE_PORT].kind,
@@ -642,8 +712,14 @@ module gx_chan_class
       cres_valid <= 1'b0;
       cres <= '0;
     end else begin
-      cres_valid <= send_r || send_b || send_drop;
-      if (send_r) begin
+      cres_valid <= send_r || send_b || send_borrow_b || send_drop;
+      if (send_r && r_borrowed) begin
+        cres.kind   <= borrow_info[BORROW_W'(r_id)].kind;
+        cres.unit   <= borrow_info[BORROW_W'(r_id)].unit;
+        cres.source <= borrow_info[BORROW_W'(r_id)].source;
+        cres.status <= r_error ? GX_CRES_ERROR : GX_CRES_OKAY;
+        cres.data   <= r_data;
+      end else if (send_r) begin
         cres.kind   <= class_info[r_class].kind;
         cres.unit   <= class_info[r_class].unit;
         cres.source <= class_info[r_class].source;
@@ -654,6 +730,12 @@ module gx_chan_class
         cres.unit   <= class_info[b_pick].unit;
         cres.source <= class_info[b_pick].source;
         cres.status <= b_failed[b_pick] ? GX_CRES_ERROR : GX_CRES_OKAY;
+        cres.data   <= '0;
+      end else if (send_borrow_b) begin
+        cres.kind   <= borrow_info[borrow_b_pick].kind;
+        cres.unit   <= borrow_info[borrow_b_pick].unit;
+        cres.source <= borrow_info[borrow_b_pick].source;
+        cres.status <= borrow_b_failed[borrow_b_pick] ? GX_CRES_ERROR : GX_CRES_OKAY;
         cres.data   <= '0;
       end else if (send_drop) begin
         cres.kind   <= GX_CLS_COPY_READ;
@@ -674,20 +756,35 @@ module gx_chan_class
     creq_valid[MIGRATE_PORT] |-> creq[MIGRATE_PORT].kind == GX_CLS_COPY_WRITE);
 
   a_read_tracker_free :
-  assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> class_free[read_class]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_issue && !read_on_pool |-> class_free[read_class]);
 
   a_write_tracker_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    write_issue |-> class_free[write_class] && !(read_issue && read_class == write_class));
+    write_issue && !write_on_pool |-> class_free[write_class]
+    && !(read_issue && !read_on_pool && read_class == write_class));
+
+  a_borrow_copy_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (read_borrow |-> read_pick_copy && pool_read_ok)
+    and (write_borrow |-> write_pick_copy && pool_write_ok));
+
+  a_borrow_r :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid && r_borrowed |-> 32'(r_id) < POOL);
+
+  a_borrow_b_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b_valid && b_borrowed |-> 32'(b_id) < POOL && !borrow_b_done[BORROW_W'(b_id)]);
 
   a_r_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
-    r_valid |-> 32'(r_id) >= POOL && 32'(r_id) < CFG.trackers && !class_free[r_class]);
+    r_valid && !r_borrowed |-> 32'(r_id) >= POOL && 32'(r_id) < CFG.trackers
+    && !class_free[r_class]);
 
   a_b_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
-    b_valid |-> 32'(b_id) >= POOL && 32'(b_id) < CFG.trackers && !class_free[b_class]
-    && !b_done[b_class]);
+    b_valid && !b_borrowed |-> 32'(b_id) >= POOL && 32'(b_id) < CFG.trackers
+    && !class_free[b_class] && !b_done[b_class]);
 
   a_transfer_pending_read :
   assert property (@(posedge clk) disable iff (!rst_n) ar_transfer |-> pending_read);

@@ -34,6 +34,22 @@ module gx_chan_pool
     input logic [   gx_log2(CFG.hosts)-1:0] free_host,
     input logic [gx_log2(CFG.trackers)-1:0] free_tracker,
 
+    // Copies above the class trackers, taking a side's tracker
+    output logic                             copy_read_ok,
+    input  logic                             copy_read_take,
+    output logic                             copy_write_ok,
+    input  logic                             copy_write_take,
+    input  logic                             copy_free_valid,
+    input  logic [gx_log2(CFG.trackers)-1:0] copy_free_tracker,
+
+    // Copy owner of the beats accepted at the AXI port, registered
+    input  logic                             r_accept,
+    input  logic [gx_log2(CFG.trackers)-1:0] r_accept_id,
+    input  logic                             b_accept,
+    input  logic [gx_log2(CFG.trackers)-1:0] b_accept_id,
+    output logic                             r_copy,
+    output logic                             b_copy,
+
     // A new allocation by the host would pass
     output logic [CFG.hosts-1:0] hint
 );
@@ -67,6 +83,10 @@ module gx_chan_pool
   logic [SUM_W-1:0] reserve_sum;
   logic [1:0] taken_last;
   logic favor_write;
+  logic [POOL-1:0] copy_owned;
+  logic [COUNT_W-1:0] copy_used;
+  logic read_taken;
+  logic write_taken;
 
   logic [SUM_W-1:0] claimed;
   logic room_one;
@@ -100,6 +120,14 @@ module gx_chan_pool
   assign claimed = reserve_sum + SUM_W'(taken_last);
   assign room_one = (claimed + SUM_W'(1) <= POOL_SIZE);
   assign room_two = (claimed + SUM_W'(2) <= POOL_SIZE);
+
+  // Offer side trackers to copies
+  // A copy needs room for two, because the other side may give its tracker
+  // to a host in the same cycle on the last room.
+  assign copy_read_ok = read_slot_valid && room_two;
+  assign copy_write_ok = write_slot_valid && room_two;
+  assign read_taken = read_take || copy_read_take;
+  assign write_taken = write_take || copy_write_take;
 
   // Look up the limits of both hosts
   assign read_used = used[read_host];
@@ -158,8 +186,8 @@ module gx_chan_pool
   end
 
   // Refill the side registers that are empty or taken
-  assign read_refill = (!read_slot_valid || read_take) && (count != '0);
-  assign write_refill = (!write_slot_valid || write_take) && (count > COUNT_W'(read_refill));
+  assign read_refill = (!read_slot_valid || read_taken) && (count != '0);
+  assign write_refill = (!write_slot_valid || write_taken) && (count > COUNT_W'(read_refill));
 
   // Hint the selection stage
   // The hint is a cycle old. A pick that no longer fits is turned back by the
@@ -197,35 +225,49 @@ module gx_chan_pool
       reserve_sum <= '0;
       taken_last <= '0;
       favor_write <= 1'b0;
+      copy_owned <= '0;
+      copy_used <= '0;
+      r_copy <= 1'b0;
+      b_copy <= 1'b0;
     end else begin
-      logic [SUM_W-1:0] sum;
+      logic [  SUM_W-1:0] sum;
+      logic [INDEX_W-1:0] copy_index;
 
-      if (free_valid) begin
-        for (int i = 0; i < POOL; i++) begin
-          if (write_index == INDEX_W'(i)) begin
-            free_list[i] <= free_tracker;
-          end
+      // Append the host tracker first, then the copy tracker
+      copy_index = free_valid ? ((write_index == LAST_INDEX) ? '0 : write_index + INDEX_W'(1))
+          : write_index;
+      for (int i = 0; i < POOL; i++) begin
+        if (free_valid && write_index == INDEX_W'(i)) begin
+          free_list[i] <= free_tracker;
         end
-        write_index <= (write_index == LAST_INDEX) ? '0 : write_index + INDEX_W'(1);
+        if (copy_free_valid && copy_index == INDEX_W'(i)) begin
+          free_list[i] <= copy_free_tracker;
+        end
+      end
+      if (copy_free_valid) begin
+        write_index <= (copy_index == LAST_INDEX) ? '0 : copy_index + INDEX_W'(1);
+      end else begin
+        write_index <= copy_index;
       end
       if (read_refill && write_refill) begin
         read_index <= (second_index == LAST_INDEX) ? '0 : second_index + INDEX_W'(1);
       end else if (read_refill || write_refill) begin
         read_index <= second_index;
       end
-      count <= count + COUNT_W'(free_valid) - COUNT_W'(read_refill) - COUNT_W'(write_refill);
+      count <= count + COUNT_W'(free_valid) + COUNT_W'(copy_free_valid) - COUNT_W'(read_refill)
+          - COUNT_W'(write_refill);
 
       // Keep each slot also as a one-hot word for the per-tracker enables
       if (read_refill) begin
         read_slot   <= first_free;
         read_onehot <= POOL'(1) << first_free;
       end
-      read_slot_valid <= read_refill || (read_slot_valid && !read_take);
+      read_slot_valid <= read_refill || (read_slot_valid && !read_taken);
       if (write_refill) begin
         write_slot   <= read_refill ? second_free : first_free;
         write_onehot <= POOL'(1) << (read_refill ? second_free : first_free);
       end
-      write_slot_valid <= write_refill || (write_slot_valid && !write_take);
+      write_slot_valid <= write_refill || (write_slot_valid && !write_taken);
 
       for (int h = 0; h < HOSTS; h++) begin
         used[h] <= used[h]
@@ -234,12 +276,26 @@ module gx_chan_pool
             - USED_W'(free_valid && free_host == HOST_W'(h));
       end
 
-      sum = '0;
+      // Mark the trackers that copies hold
+      for (int t = 0; t < POOL; t++) begin
+        if ((copy_read_take && read_onehot[t]) || (copy_write_take && write_onehot[t])) begin
+          copy_owned[t] <= 1'b1;
+        end else if (copy_free_valid && copy_free_tracker == TRACKER_W'(t)) begin
+          copy_owned[t] <= 1'b0;
+        end
+      end
+      copy_used <= copy_used + COUNT_W'(copy_read_take) + COUNT_W'(copy_write_take)
+          - COUNT_W'(copy_free_valid);
+      r_copy <= r_accept && 32'(r_accept_id) < POOL && copy_owned[INDEX_W'(r_accept_id)];
+      b_copy <= b_accept && 32'(b_accept_id) < POOL && copy_owned[INDEX_W'(b_accept_id)];
+
+      // Count copies like a host without a reservation
+      sum = SUM_W'(copy_used);
       for (int h = 0; h < HOSTS; h++) begin
         sum += (used[h] > USED_W'(tracker_min[h])) ? SUM_W'(used[h]) : SUM_W'(tracker_min[h]);
       end
       reserve_sum <= sum;
-      taken_last  <= 2'(read_take) + 2'(write_take);
+      taken_last  <= 2'(read_taken) + 2'(write_taken);
 
       if (contention) begin
         favor_write <= !favor_write;
@@ -270,12 +326,48 @@ module gx_chan_pool
   a_free_owned :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> used[free_host] != '0);
 
+  a_copy_read_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    copy_read_take |-> copy_read_ok && !read_take);
+
+  a_copy_write_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    copy_write_take |-> copy_write_ok && !write_take);
+
+  a_copy_free_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    copy_free_valid |-> 32'(copy_free_tracker) < POOL
+    && copy_owned[INDEX_W'(copy_free_tracker)]);
+
+  a_host_free_not_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free_valid |-> !copy_owned[INDEX_W'(free_tracker)]);
+
+  a_frees_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free_valid && copy_free_valid |-> free_tracker != copy_free_tracker);
+
+  a_copy_used_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(copy_used) == $countones(copy_owned));
+
+  a_reserve_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) reserve_sum <= POOL_SIZE);
+
   a_free_pool_tracker :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> 32'(free_tracker) < POOL);
 
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {read_want, read_take, write_want, write_take, free_valid}
+      {
+        read_want,
+        read_take,
+        write_want,
+        write_take,
+        free_valid,
+        copy_read_take,
+        copy_write_take,
+        copy_free_valid
+      }
   ));
 `endif
 
