@@ -9,6 +9,7 @@ dv/tb/gx_tb_axi_mem.sv
 dv/tb/gx_tb_host.sv
 dv/tb/gx_tb_apb.sv
 dv/tb/gx_tb_monitor.sv
+dv/tb/gx_tb_class_check.sv
 dv/tb/tb.sv
 dv/unit/copyrate/gx_test_copy_rate.sv
 dv/unit/copyrate/gx_tests.sv
