@@ -173,8 +173,10 @@ yet.
      - Medium
      - The copy rate is stated as the smaller of the share and the copy
        trackers a channel holds over its round trip (*Migration* in the
-       interface specification). *Open*: drawing from the pool is not built.
-     - ``copy_rate_large`` (no run with the pool reserved yet)
+       interface specification). Copies above the class trackers take pool
+       trackers within the hosts' reservations (*Channel* in the
+       microarchitecture).
+     - ``gx_chan_pool_tb``, ``copy_rate_large``
    * - S9
      - Copy buffer parts on two single-port RAMs interleaved by line number.
        Reads return out of order, so two lines of one RAM can arrive and

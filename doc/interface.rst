@@ -458,7 +458,7 @@ the source channel. The wait is bounded by the time those earlier requests take
 to issue, plus two migration-class transfers paced by the share limiter (at most
 ``ceil(4096 / CLASS_SHARE)`` cycles each), plus a read and a write round trip.
 
-Copies are limited by the class share alone. Each source channel has its own
+The copy buffer does not limit copies. Each source channel has its own
 part of the copy buffer, with room for the lines that it has read and not yet
 written: 64 lines for a far channel and 24 for a near channel. A channel whose
 round trip is R cycles can therefore keep up a copy rate of 64 / R lines per
@@ -472,11 +472,14 @@ when no other class traffic uses those channels, and the pairs of the two tiers'
 work in parallel.
 
 Each channel has 16 class trackers reserved for copies, which cover the default
-share. Copies above it draw trackers from the shared pool of the hosts, so a
-channel whose round trip is R cycles copies at most min(s / 4096, T / R) lines
-per cycle, where s is the effective share and T the copy trackers it holds,
-the 16 reserved and those the pool can give after every host's
-``HOST_TRACKER_MIN``.
+share. Copies above it take trackers from the shared pool of the hosts like a
+host without a reservation, and only while the pool holds two trackers beyond
+every host's unused ``HOST_TRACKER_MIN``. A channel whose round trip is R
+cycles therefore copies at most min(s / 4096, T / R) lines per cycle, where s
+is the effective share and T the copy trackers it holds: the 16 reserved and
+up to the 224 host trackers less every host's ``HOST_TRACKER_MIN`` and the
+trackers that hosts hold above it. When you reserve the whole pool with
+``HOST_TRACKER_MIN``, T is 16 and copies run at about 16 / R lines per cycle.
 
 A migration whose destination tier has no free frame waits for one and is not
 refused. A ``QUOTA`` command that sets a cap below the host's near occupancy is

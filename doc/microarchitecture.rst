@@ -418,6 +418,36 @@ page. Within the host, a copy of a line with a held write goes first. The
 class charges its table reads and copy transfers to their hosts' counters, and
 a copy write finds its host from its slot.
 
+A copy read or copy write that finds no free class copy tracker takes the
+tracker that the pool holds ready for the host side of the same direction. The
+pool counts such trackers like those of a host without a reservation, so a copy
+takes one only when the pool holds two beyond every host's unused
+``HOST_TRACKER_MIN``. Two are needed because the other direction may give its
+tracker to a host on the last room in the same cycle. A copy write yields the
+write side to a dropped host half. When no copy runs, the host allocation is
+unchanged.
+
+.. list-table:: Copies on pool trackers
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Behaviour
+   * - Address queues
+     - Each entry carries a class bit, and the share limiter is paid for
+       class entries only, whatever their ID.
+   * - Responses
+     - The pool marks the trackers that copies hold and looks up the bit for
+       every accepted beat, one cycle ahead of the registered response. A
+       marked response goes to the class and never to the host trackers.
+   * - Class state
+     - The class keeps the kind and source of each pool tracker that a copy
+       holds, and a done bit per pool tracker for its write responses. Class
+       write responses are sent first.
+   * - Return
+     - A pool tracker goes back to the free list when its class response is
+       sent. The free list takes a host and a copy tracker in one cycle.
+
 Copy buffer
 -----------
 
@@ -467,9 +497,7 @@ taken.
 
 The class keeps 16 trackers per channel for copies, for reads and writes
 together. They cover the default share at the far round trip. Copies above
-them are meant to draw trackers from the shared pool like a host, but this is
-not built yet (see ``doc/known_issues.rst``), so the copy rate above the
-default share is bounded by those 16 trackers.
+them take trackers from the shared pool, as described in *Channel*.
 
 RAMs
 ----

@@ -462,6 +462,17 @@ Design review findings
      - ``review``, ``flush``
      - A host returning 2% of its credits while epochs must advance and another
        host's pin completes
+   * - S8
+     - ``gx_chan_pool_tb``
+     - One far channel with memory of 400 to 450 cycles, reads from all eight
+       hosts and copies at share 4096. With each host's minimum and maximum at
+       20, copies must hold more than the 16 class trackers and at least 56 of
+       the 64 shared ones. With each minimum at 28 (the whole pool) copies must
+       hold no pool tracker and still complete. In both, every host must reach
+       its minimum, no tracker ID may be issued twice while in flight, every
+       copy response must match its request and read data, and the copies on
+       pool trackers plus every host's larger of use and minimum must never
+       exceed 224.
    * - S8, S9
      - ``copy_rate_large``
      - 48 pins from one far channel to near, 16 commands in flight, at shares
