@@ -12,14 +12,21 @@ data corruption or hang.
      - Kind
      - Reason
    * - Copy rate above the default share
-     - Feature not built, failing test
-     - Copies do not yet draw trackers from the shared pool, so each channel
-       keeps at most its 16 copy trackers busy, for reads and writes together.
-       ``copy_rate_large`` moves pages from one far channel to near with 16
-       commands in flight and measures 514.6 cycles per page at the
-       default share (512 allowed) and 503.7 at 2048 (128 allowed).
-       The copy buffer parts hold 64 and 24 lines and are not the limit. The
-       test stays in ``dv/tests.list`` marked as a known issue.
+     - Failing test, not yet measured
+     - Copies above the 16 class copy trackers now take shared pool trackers,
+       and ``gx_chan_pool_tb`` shows 80 copies in flight on one channel (16
+       class and 64 pool trackers). Before that change ``copy_rate_large``
+       measured 514.6 cycles per page at the default share (512 allowed) and
+       503.7 at 2048 (128 allowed). With the change, its run at 2048 has not
+       finished yet, so the new figure is not known. That run also reported
+       a read of a remap store RAM word in the cycle of its write
+       (``a_no_read_of_write`` of ``gx_ram_1r1w``), which is not yet
+       explained. The test stays in ``dv/tests.list`` marked as a known
+       issue.
+   * - Class share checker and pool trackers
+     - Verification gap
+     - The top-level class share checker counts class transfers by their IDs
+       (224 to 255), so it does not count copies on pool trackers.
    * - Victim latency under an aggressor
      - Missed target, failing test
      - ``gx_top_isolation_large`` measures each victim's mean read latency 21
