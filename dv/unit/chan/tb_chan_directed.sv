@@ -1,0 +1,508 @@
+// Channel directed tests
+
+module tb_chan_directed;
+  import gx_pkg::*;
+  import tb_chan_pkg::*;
+
+  localparam gx_cfg_t CFG = GX_CFG_LARGE;
+  localparam int HOSTS = CFG.hosts;
+  localparam int BANKS = CFG.banks;
+  localparam int PORTS = BANKS + 2;
+  localparam int SLOTS = CFG.slots;
+  localparam int DEPTH = CFG.xq_depth;
+  localparam int POOL = CFG.trackers - CFG.table_trackers - CFG.copy_trackers;
+  localparam int WDB_ENTRIES = 64;
+  localparam longint WATCHDOG_CYCLES = 200_000;
+  localparam int SETTLE_CYCLES = 200;
+
+  // The pool test leaves exactly this many trackers to the hosts without a
+  // reservation, and reserves the rest for one host that sends nothing.
+  localparam int OPEN_TRACKERS = 4;
+  localparam int RESERVED_HOST = 2;
+  localparam int READ_HOST = 0;
+  localparam int WRITE_HOST = 1;
+  localparam int OFFSET_SPAN = 8;
+  localparam int HOLD_HOST = 3;
+
+  typedef struct packed {
+    logic write;
+    line_t data;
+  } expect_t;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  always #1 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Device under test
+  gx_regs_t regs;
+  logic [BANKS-1:0] xq_valid;
+  gx_xreq_t [BANKS-1:0] xq;
+  logic [BANKS-1:0][HOSTS-1:0] xq_release;
+  logic [PORTS-1:0] creq_valid;
+  logic [PORTS-1:0] creq_ready;
+  gx_creq_t [PORTS-1:0] creq;
+  logic cres_valid;
+  gx_cres_t cres;
+  gx_slot_view_t [SLOTS-1:0] slot_view;
+  logic held_done_valid;
+  logic [GX_SLOT_W-1:0] held_done_slot;
+  logic wdb_read_valid;
+  logic [GX_HOST_W-1:0] wdb_read_host;
+  logic [GX_WDB_W-1:0] wdb_read_index;
+  logic [HOSTS-1:0] wdb_read_grant;
+  gx_wdata_t [HOSTS-1:0] wdb_read_data;
+  logic cpl_valid;
+  gx_cpl_t cpl;
+  logic [HOSTS-1:0] cpl_ready;
+  logic [GX_EPOCHS-1:0][1:0] epoch_done;
+  gx_axi_req_t axi_req;
+  gx_axi_rsp_t axi_rsp;
+  logic fault_valid;
+  gx_fault_t fault;
+
+  gx_chan #(
+      .CFG (CFG),
+      .NEAR(1'b1),
+      .CHAN(0)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs(regs),
+      .xq_valid(xq_valid),
+      .xq(xq),
+      .xq_release(xq_release),
+      .creq_valid(creq_valid),
+      .creq_ready(creq_ready),
+      .creq(creq),
+      .cres_valid(cres_valid),
+      .cres(cres),
+      .slot_view(slot_view),
+      .held_done_valid(held_done_valid),
+      .held_done_slot(held_done_slot),
+      .wdb_read_valid(wdb_read_valid),
+      .wdb_read_host(wdb_read_host),
+      .wdb_read_index(wdb_read_index),
+      .wdb_read_grant(wdb_read_grant),
+      .wdb_read_data(wdb_read_data),
+      .cpl_valid(cpl_valid),
+      .cpl(cpl),
+      .cpl_ready(cpl_ready),
+      .epoch_done(epoch_done),
+      .axi_req(axi_req),
+      .axi_rsp(axi_rsp),
+      .fault_valid(fault_valid),
+      .fault(fault)
+  );
+
+  // Memory with a fixed latency
+  int unsigned memory_errors;
+  int unsigned memory_outstanding;
+
+  tb_chan_mem #(
+      .MAX_OUTSTANDING(256),
+      .SEED(64'h5eed_0d1e)
+  ) u_memory (
+      .clk(clk),
+      .rst_n(rst_n),
+      .axi_req(axi_req),
+      .axi_rsp(axi_rsp),
+      .latency_min(8),
+      .latency_max(8),
+      .b_delay_max(2),
+      .ready_percent(100),
+      .poison_mask('0),
+      .poison_match('0),
+      .poison_enable(1'b0),
+      .errors(memory_errors),
+      .outstanding(memory_outstanding)
+  );
+
+  // Results
+  int failures = 0;
+  int passed_tests = 0;
+  int failed_tests = 0;
+  int test_failures;
+
+  task automatic fail(string text);
+    failures++;
+    $display("%0t ERROR %s", $time, text);
+  endtask
+
+  // Testbench state
+  gx_xreq_t pending[BANKS][$];
+  int credit[BANKS][HOSTS];
+  line_t wdb_data[HOSTS*WDB_ENTRIES];
+  expect_t expected[int];
+  int delivered[int];
+  int held[HOSTS];
+  int id_host[int];
+  logic [HOSTS-1:0] egress_open;
+  int reserve[HOSTS];
+  bit contention_seen;
+  bit bypass_held_seen;
+  bit over_reported;
+
+  function automatic int key_of(int unsigned host, int unsigned tag);
+    return int'(host) * 256 + int'(tag);
+  endfunction
+
+  // Settings of every test
+  task automatic configure();
+    regs = '0;
+    regs.enable = 1'b1;
+    regs.class_share = 13'd512;
+    for (int h = 0; h < GX_MAX_HOSTS; h++) begin
+      regs.host[h].weight = 8'd1;
+    end
+    for (int h = 0; h < HOSTS; h++) begin
+      regs.host[h].tracker_min = 9'(reserve[h]);
+      regs.host[h].tracker_max = '0;
+    end
+  endtask
+
+  task automatic reset_block();
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      pending[b].delete();
+      for (int h = 0; h < HOSTS; h++) begin
+        credit[b][h] = DEPTH;
+      end
+    end
+    expected.delete();
+    delivered.delete();
+    id_host.delete();
+    over_reported = 1'b0;
+    for (int h = 0; h < HOSTS; h++) begin
+      held[h] = 0;
+    end
+    configure();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // Queue one request for its sub-queue
+  task automatic queue(int unsigned host, logic write, int unsigned tag, caddr_t caddr);
+    gx_xreq_t x;
+    x = '0;
+    x.kind = write ? GX_XQ_WRITE : GX_XQ_READ;
+    x.host = GX_HOST_W'(host);
+    x.tag = GX_TAG_W'(tag);
+    x.wdb_index = GX_WDB_W'(tag % WDB_ENTRIES);
+    x.caddr = caddr;
+    if (write) begin
+      wdb_data[host*WDB_ENTRIES+tag%WDB_ENTRIES] = {16{32'(tag) ^ 32'hc0ff_ee00 ^ caddr[31:0]}};
+    end
+    expected[key_of(host, tag)] = '{write: write, data: initial_line(caddr)};
+    pending[bank_of(caddr, BANKS)].push_back(x);
+  endtask
+
+  // Sub-queue appends, one per bank and cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      xq_valid <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int h = 0; h < HOSTS; h++) begin
+          if (xq_release[b][h]) begin
+            credit[b][h]++;
+          end
+        end
+        if (pending[b].size() != 0 && credit[b][int'(pending[b][0].host)] > 0) begin
+          credit[b][int'(pending[b][0].host)]--;
+          xq[b] <= pending[b].pop_front();
+          xq_valid[b] <= 1'b1;
+        end else begin
+          xq_valid[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Idle class ports and slots
+  assign creq_valid = '0;
+  assign creq = '0;
+  assign slot_view = '0;
+
+  // Write data, granted at once
+  always_comb begin
+    for (int h = 0; h < HOSTS; h++) begin
+      wdb_read_grant[h] = wdb_read_valid && wdb_read_host == GX_HOST_W'(h);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int h = 0; h < HOSTS; h++) begin
+      if (wdb_read_grant[h]) begin
+        wdb_read_data[h] <= '{strb: '1, data: wdb_data[h*WDB_ENTRIES+int'(wdb_read_index[5:0])]};
+      end
+    end
+  end
+
+  // Egress ready, opened and closed by the tests
+  assign cpl_ready = egress_open;
+
+  // Count the trackers each host holds, from its address beat to its completion
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (axi_req.ar_valid && axi_rsp.ar_ready && 32'(axi_req.ar.id) < POOL) begin
+        id_host[int'(axi_req.ar.id)] = host_of(axi_req.ar.addr[GX_AXI_ADDR_W-1:6]);
+        held[id_host[int'(axi_req.ar.id)]]++;
+      end
+      if (axi_req.aw_valid && axi_rsp.aw_ready && 32'(axi_req.aw.id) < POOL) begin
+        id_host[int'(axi_req.aw.id)] = host_of(axi_req.aw.addr[GX_AXI_ADDR_W-1:6]);
+        held[id_host[int'(axi_req.aw.id)]]++;
+      end
+      if (cpl_valid && cpl_ready[cpl.host]) begin
+        take_completion();
+      end
+      if (fault_valid) begin
+        fail($sformatf("unexpected fault, code %0d host %0d", fault.code, fault.host));
+      end
+      check_reservations();
+    end
+  end
+
+  // Check a completion against the request and its memory line
+  task automatic take_completion();
+    int key;
+    key = key_of(cpl.host, cpl.tag);
+    held[int'(cpl.host)]--;
+    if (!expected.exists(key)) begin
+      fail($sformatf("unexpected completion host %0d tag %0d", cpl.host, cpl.tag));
+      return;
+    end
+    delivered[key] = delivered.exists(key) ? delivered[key] + 1 : 1;
+    if (delivered[key] > 1) begin
+      fail($sformatf("completion host %0d tag %0d delivered %0d times", cpl.host, cpl.tag,
+                     delivered[key]));
+    end
+    if ((cpl.op == GX_OP_WRITE) != expected[key].write) begin
+      fail($sformatf("completion host %0d tag %0d has the wrong op", cpl.host, cpl.tag));
+    end
+    if (cpl.status != GX_STATUS_OKAY) begin
+      fail($sformatf("completion host %0d tag %0d status %0d", cpl.host, cpl.tag, cpl.status));
+    end
+    if (!expected[key].write && cpl.data != expected[key].data) begin
+      fail($sformatf("read data mismatch host %0d tag %0d", cpl.host, cpl.tag));
+    end
+  endtask
+
+  // Check that a waiting completion stays put
+  logic last_waiting;
+  gx_cpl_t last_cpl;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_waiting <= 1'b0;
+    end else begin
+      if (last_waiting && !cpl_valid) begin
+        fail($sformatf("waiting completion host %0d tag %0d withdrawn", last_cpl.host,
+                       last_cpl.tag));
+      end else if (last_waiting && cpl != last_cpl) begin
+        fail($sformatf("waiting completion host %0d tag %0d changed", last_cpl.host, last_cpl.tag));
+      end
+      last_waiting <= cpl_valid && !cpl_ready[cpl.host];
+      last_cpl <= cpl;
+    end
+  end
+
+  // Check the reservations of the pool
+  // Every host counts its reserved trackers or the trackers it holds, if more,
+  // and the sum never exceeds the pool. The address beat comes after the take,
+  // so this count is never ahead of the block.
+  task automatic check_reservations();
+    int claimed;
+    claimed = 0;
+    for (int h = 0; h < HOSTS; h++) begin
+      claimed += (held[h] > reserve[h]) ? held[h] : reserve[h];
+    end
+    if (claimed > POOL && !over_reported) begin
+      over_reported = 1'b1;
+      fail($sformatf("trackers held and reserved add up to %0d, above the pool of %0d", claimed,
+                     POOL));
+    end
+  endtask
+
+  // Note that the test reached its case
+  // These probes only confirm the reach of a test and check nothing of the block.
+  always @(posedge clk) begin
+    if (rst_n && dut.u_pool.contention) begin
+      contention_seen = 1'b1;
+    end
+    if (rst_n && cpl_valid && dut.u_tracker.cpl_bypass && !cpl_ready[cpl.host]) begin
+      bypass_held_seen = 1'b1;
+    end
+  end
+
+  // Stop a test that makes no progress
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      fail($sformatf("still running after %0d cycles", WATCHDOG_CYCLES));
+      $display("%0d passed, %0d failed", passed_tests, failed_tests + 1);
+      $finish;
+    end
+  end
+
+  // Wait for every expected completion
+  task automatic drain(string name);
+    int waited;
+    @(negedge clk);
+    egress_open = '1;
+    waited = 0;
+    while (waited < 2000 && delivered.size() < expected.size()) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+    if (delivered.size() != expected.size()) begin
+      fail($sformatf("%s: %0d of %0d completions delivered", name, delivered.size(),
+                     expected.size()));
+    end
+    if (memory_errors != 0) begin
+      fail($sformatf("%s: memory model reported %0d protocol errors", name, memory_errors));
+    end
+  endtask
+
+  task automatic begin_test(string name);
+    $display("%0t test %s", $time, name);
+    test_failures = failures;
+  endtask
+
+  task automatic end_test(string name);
+    if (failures == test_failures) begin
+      passed_tests++;
+      $display("%0t PASS %s", $time, name);
+    end else begin
+      failed_tests++;
+      $display("%0t FAIL %s (%0d errors)", $time, name, failures - test_failures);
+    end
+  endtask
+
+  // Tests
+
+  // A read and a write of two hosts without reservations meet at the pool
+  // when it has room for one more tracker. Exactly one of them may take it.
+  // The write follows the read by each offset of the span in turn, so that
+  // both reach the pool in the same cycle on some offset whatever the depth
+  // of the two issue paths.
+  task automatic test_pool_contention();
+    begin_test("pool contention");
+    contention_seen = 1'b0;
+    for (int offset = -OFFSET_SPAN; offset <= OFFSET_SPAN; offset++) begin
+      int granted;
+      for (int h = 0; h < HOSTS; h++) begin
+        reserve[h] = 0;
+      end
+      reserve[RESERVED_HOST] = POOL - OPEN_TRACKERS;
+      @(negedge clk);
+      egress_open = '0;
+      reset_block();
+
+      // Fill all but one open tracker, with completions held at the egress
+      @(negedge clk);
+      for (int i = 0; i < OPEN_TRACKERS - 1; i++) begin
+        queue(READ_HOST, 1'b0, i, host_line(READ_HOST, 1, i));
+      end
+      repeat (SETTLE_CYCLES) @(posedge clk);
+      if (held[READ_HOST] != OPEN_TRACKERS - 1) begin
+        fail($sformatf("offset %0d: host %0d holds %0d trackers after the fill, expected %0d",
+                       offset, READ_HOST, held[READ_HOST], OPEN_TRACKERS - 1));
+      end
+
+      // Offer the read and the write
+      fork
+        begin
+          repeat (1 + (offset < 0 ? -offset : 0)) @(negedge clk);
+          queue(READ_HOST, 1'b0, 100, host_line(READ_HOST, 2, 0));
+        end
+        begin
+          repeat (1 + (offset > 0 ? offset : 0)) @(negedge clk);
+          queue(WRITE_HOST, 1'b1, 100, host_line(WRITE_HOST, 3, 0));
+        end
+      join
+      repeat (SETTLE_CYCLES) @(posedge clk);
+      granted = held[READ_HOST] + held[WRITE_HOST];
+      $display("%0t offset %0d: read host holds %0d, write host holds %0d", $time, offset,
+               held[READ_HOST], held[WRITE_HOST]);
+      if (granted != OPEN_TRACKERS) begin
+        fail($sformatf("offset %0d: the open hosts hold %0d trackers, expected %0d", offset,
+                       granted, OPEN_TRACKERS));
+      end
+
+      // Release the egress, and the waiting side takes its tracker
+      drain($sformatf("offset %0d", offset));
+    end
+    if (!contention_seen) begin
+      fail("the read and the write never met at the pool in one cycle");
+    end
+    end_test("pool contention");
+  endtask
+
+  // A read that takes the bypass to the output finds the egress closed in
+  // the first cycle it is offered, and waits there for a few cycles
+  task automatic test_held_bypass();
+    int holds[3] = '{1, 2, 6};
+    begin_test("held bypass");
+    bypass_held_seen = 1'b0;
+    for (int h = 0; h < HOSTS; h++) begin
+      reserve[h] = 0;
+    end
+    foreach (holds[i]) begin
+      caddr_t caddr;
+      int key;
+      @(negedge clk);
+      egress_open = '1;
+      reset_block();
+      caddr = host_line(HOLD_HOST, 5, i);
+      key = key_of(HOLD_HOST, 7);
+      @(negedge clk);
+      queue(HOLD_HOST, 1'b0, 7, caddr);
+
+      // Close the egress in the cycle the completion appears
+      do @(negedge clk); while (!cpl_valid);
+      if (cpl.host != GX_HOST_W'(HOLD_HOST) || cpl.tag != GX_TAG_W'(7)) begin
+        fail($sformatf("hold %0d: completion of host %0d tag %0d offered", holds[i], cpl.host,
+                       cpl.tag));
+      end
+      egress_open[HOLD_HOST] = 1'b0;
+      repeat (holds[i]) @(negedge clk);
+      if (delivered.exists(key)) begin
+        fail($sformatf("hold %0d: completion taken while the egress was closed", holds[i]));
+      end
+      if (!cpl_valid || cpl.host != GX_HOST_W'(HOLD_HOST) || cpl.tag != GX_TAG_W'(7)) begin
+        fail($sformatf("hold %0d: the read completion is not waiting at the output", holds[i]));
+      end
+      drain($sformatf("hold %0d", holds[i]));
+      if (!delivered.exists(key) || delivered[key] != 1) begin
+        fail($sformatf("hold %0d: completion delivered %0d times", holds[i],
+                       delivered.exists(key) ? delivered[key] : 0));
+      end
+    end
+    if (!bypass_held_seen) begin
+      fail("no bypassed completion waited at a closed egress");
+    end
+    end_test("held bypass");
+  endtask
+
+  initial begin
+    string only;
+    egress_open = '0;
+    for (int h = 0; h < HOSTS; h++) begin
+      reserve[h] = 0;
+    end
+    configure();
+    if (!$value$plusargs("test=%s", only)) begin
+      only = "";
+    end
+    if (only == "" || only == "held_bypass") test_held_bypass();
+    if (only == "" || only == "pool_contention") test_pool_contention();
+    $display("%0d passed, %0d failed", passed_tests, failed_tests);
+    $finish;
+  end
+
+endmodule
