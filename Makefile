@@ -30,7 +30,7 @@ VERILATOR_RUN = verilator --binary --timing --assert -j $(JOBS) --timescale 1ns/
   >"$$TEST_DIR/build.log" 2>&1 || { cat "$$TEST_DIR/build.log"; exit 1; }; \
   "$$TEST_DIR/obj/simv" +verilator+seed+"$$TEST_SEED" $$TEST_ARGS
 
-CI_TOOLS = verilator slang sby yosys $(FLOW_CI_TOOLS)
+CI_TOOLS = verilator verilator_coverage slang sby yosys $(FLOW_CI_TOOLS)
 
 # Stop when a build has no file list yet
 require_files = @test -f $(call files_of,$(1)) || { \
@@ -65,22 +65,25 @@ test:
 test-verilator:
 	SIM_COMMAND='$(VERILATOR_RUN)' bash dv/run_tests.sh $(TEST_LIST) $(BUILD_DIR)/verilator
 
-# Line and branch coverage on Verilator, one build per file list and top
-# Every step runs after a failure too, so that the report is always written.
-# One test may take up to COVERAGE_TIMEOUT seconds, because the longest
-# instrumented test took 15 minutes on a loaded machine.
+# Line and branch coverage on Verilator
+# One build per file list and top, shared by its tests and compiled JOBS
+# cores at a time, then TEST_JOBS tests at once. Every step runs after a
+# failure too, so that the report is always written. A test may take up to
+# COVERAGE_TIMEOUT seconds under coverage.
 COVERAGE_DIR = $(BUILD_DIR)/coverage
 COVERAGE_TARGET := 90
 COVERAGE_TIMEOUT ?= 1800
 
 coverage:
 	@rm -rf $(COVERAGE_DIR)/tests
-	@status=0; \
-	JOBS=$(JOBS) bash dv/coverage.sh build $(TEST_LIST) $(COVERAGE_DIR)/build || status=1; \
+	@status=0; start=$$SECONDS; \
+	bash dv/coverage.sh list $(TEST_LIST) $(COVERAGE_DIR)/coverage.list; \
+	JOBS=$(JOBS) bash dv/coverage.sh build $(COVERAGE_DIR)/coverage.list $(COVERAGE_DIR)/build || status=1; \
 	TEST_JOBS=$(or $(TEST_JOBS),$(JOBS)) TEST_TIMEOUT=$(COVERAGE_TIMEOUT) \
 	  SIM_COMMAND='bash dv/coverage.sh run $(COVERAGE_DIR)/build' \
-	  bash dv/run_tests.sh $(TEST_LIST) $(COVERAGE_DIR)/tests || status=1; \
+	  bash dv/run_tests.sh $(COVERAGE_DIR)/coverage.list $(COVERAGE_DIR)/tests || status=1; \
 	COVERAGE_TARGET=$(COVERAGE_TARGET) bash dv/coverage.sh report $(COVERAGE_DIR)/tests $(COVERAGE_DIR) || status=1; \
+	echo "== coverage: $$((SECONDS - start)) s"; \
 	exit $$status
 
 model:

@@ -1,14 +1,10 @@
 #!/usr/bin/env bash
 # Coverage on Verilator
-#
-# Usage:
-#   dv/coverage.sh build LIST BUILD_DIR
-#   dv/coverage.sh run BUILD_DIR              (as SIM_COMMAND of dv/run_tests.sh)
-#   dv/coverage.sh report TEST_DIR OUTPUT_DIR
 set -euo pipefail
 
 waivers=dv/coverage_waivers.tsv
 gaps=dv/coverage_gaps.tsv
+sizes=dv/coverage_sizes.tsv
 plan=doc/verification_plan.rst
 target=${COVERAGE_TARGET:-90}
 
@@ -17,45 +13,119 @@ build_name() {
   printf '%s.%s' "${1//\//_}" "$2"
 }
 
-# Build each file list and top of the list once, one build at a time
+# Count the source lines behind a file list, nested lists included
+list_lines() {
+  local list=$1 entry total=0 count
+  while read -r entry rest; do
+    case $entry in
+      "" | \#* | //*) ;;
+      -f) count=$(list_lines "$rest") total=$((total + count)) ;;
+      -*) ;;
+      *) [[ -f $entry ]] && total=$((total + $(wc -l <"$entry"))) ;;
+    esac
+  done <"$list"
+  echo "$total"
+}
+
+# Write the coverage list: the tests of LIST with the plusargs of the size
+# table, the sized tests first, then the larger builds first
+make_list() {
+  local list=$1 output=$2 name extra reason files top rest order
+  local -A extra_of=()
+
+  while IFS=$'\t' read -r name extra reason; do
+    [[ -z $name || $name == \#* ]] && continue
+    if [[ -z ${extra:-} || -z ${reason:-} ]]; then
+      echo "error: $sizes: $name needs plusargs and a reason" >&2
+      return 1
+    fi
+    if ! awk -v name="$name" '$1 == name || $1 == "!" name { found = 1 } END { exit !found }' \
+      "$list"; then
+      echo "error: $sizes: $name is not a test of $list" >&2
+      return 1
+    fi
+    extra_of[$name]=$extra
+  done <"$sizes"
+
+  mkdir -p "$(dirname "$output")"
+  while read -r name files top rest; do
+    [[ -z $name || $name == \#* ]] && continue
+    order=1
+    [[ -n ${extra_of[${name#!}]:-} ]] && order=0
+    if [[ -z ${lines[$files]:-} ]]; then
+      lines[$files]=$([[ -f $files ]] && list_lines "$files" || echo 0)
+    fi
+    printf '%s\t%s\t%s %s %s %s %s\n' "$order" "${lines[$files]}" "$name" "$files" "$top" \
+      "${rest:-}" "${extra_of[${name#!}]:-}"
+  done <"$list" | sort -s -t $'\t' -k1,1n -k2,2nr | cut -f3 >"$output"
+  echo "coverage list: $(wc -l <"$output") tests, ${#extra_of[@]} of them sized for coverage"
+}
+declare -A lines=()
+
+# Verilate one file list and top, then compile it in the make jobserver of
+# the caller
+build_one() {
+  local files=$1 top=$2 dir=$3 vlt=$4 start=$SECONDS
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  echo "== build $top from $files"
+
+  # Keep modules apart (-fno-inline), so that instances share their code. The
+  # flattened large top took three times as long to compile and ran no faster.
+  # Warnings stay in the build log without stopping it, as make lint checks the
+  # design and a testbench warning must not cost the coverage of its test.
+  # Twelve output groups let the compile of a top spread over the cores.
+  if ! verilator --cc --exe --main --timing --assert --coverage-line -fno-inline -Wno-fatal \
+    --output-groups 12 --timescale 1ns/1ps "$vlt" -f "$files" --top-module "$top" \
+    -Mdir "$dir/obj" -o simv >"$dir/build.log" 2>&1; then
+    echo "   $top from $files FAILED to verilate after $((SECONDS - start)) s, see $dir/build.log"
+    grep -m 5 '%Error' "$dir/build.log" | sed 's/^/   /' || true
+    return 1
+  fi
+  if ! make -C "$dir/obj" -f "V$top.mk" >>"$dir/build.log" 2>&1; then
+    echo "   $top from $files FAILED to compile after $((SECONDS - start)) s, see $dir/build.log"
+    grep -m 5 'error' "$dir/build.log" | sed 's/^/   /' || true
+    return 1
+  fi
+  touch "$dir/built"
+  echo "   built $top from $files in $((SECONDS - start)) s"
+}
+
+# Build each file list and top of the list once, the largest first, JOBS
+# cores in all
 build_all() {
-  local list=$1 build_dir=$2 name files top rest key dir start status=0
+  local list=$1 build_dir=$2 name files top rest key start=$SECONDS
   local -A seen=()
+  local targets=()
+  build_dir=$(realpath -m "$build_dir")
+  mkdir -p "$build_dir"
 
   # Count the design only, not the testbench
-  mkdir -p "$build_dir"
   printf '`verilator_config\ncoverage_off -file "dv/*"\n' >"$build_dir/testbench.vlt"
 
-  while read -r name files top rest; do
-    [[ -z $name || $name == \#* || -z ${top:-} ]] && continue
-    name=${name#!}
-    if [[ -n ${TESTS:-} && " $TESTS " != *" $name "* ]]; then
-      continue
-    fi
-    key=$(build_name "$files" "$top")
-    [[ -n ${seen[$key]:-} ]] && continue
-    seen[$key]=1
-    dir=$build_dir/$key
-    mkdir -p "$dir"
-    rm -f "$dir/built"
-    echo "== build $top from $files"
-    start=$SECONDS
-    # Keep modules apart (-fno-inline), so that instances share their code. The
-    # flattened large top took three times as long to compile and ran no faster.
-    # Warnings stay in the build log without stopping it, as make lint checks the
-    # design and a testbench warning must not cost the coverage of its test.
-    if verilator --binary --timing --assert --coverage-line -fno-inline -Wno-fatal -j "${JOBS:-2}" \
-      --timescale 1ns/1ps "$build_dir/testbench.vlt" -f "$files" --top-module "$top" \
-      -Mdir "$dir/obj" -o simv >"$dir/build.log" 2>&1; then
-      touch "$dir/built"
-      echo "   built in $((SECONDS - start)) s"
-    else
-      echo "   FAILED after $((SECONDS - start)) s, see $dir/build.log"
-      grep -m 5 '%Error' "$dir/build.log" | sed 's/^/   /' || true
-      status=1
-    fi
-  done <"$list"
-  return $status
+  {
+    echo ".PHONY: all"
+    while read -r name files top rest; do
+      [[ -z $name || $name == \#* || -z ${top:-} ]] && continue
+      name=${name#!}
+      if [[ -n ${TESTS:-} && " $TESTS " != *" $name "* ]]; then
+        continue
+      fi
+      key=$(build_name "$files" "$top")
+      [[ -n ${seen[$key]:-} ]] && continue
+      seen[$key]=1
+      targets+=("$build_dir/$key/built")
+      printf '%s:\n\t+@bash dv/coverage.sh build-one %q %q %q %q\n' "$build_dir/$key/built" \
+        "$files" "$top" "$build_dir/$key" "$build_dir/testbench.vlt"
+    done <"$list"
+    echo "all: ${targets[*]}"
+  } >"$build_dir/builds.mk"
+  echo "== ${#targets[@]} builds, ${JOBS:-2} jobs"
+  if ! make --no-print-directory -k -j "${JOBS:-2}" -f "$build_dir/builds.mk" all; then
+    echo "== builds FAILED after $((SECONDS - start)) s"
+    return 1
+  fi
+  echo "== builds done in $((SECONDS - start)) s"
 }
 
 # Run one test on its build and keep its data in the test folder
@@ -100,24 +170,32 @@ check_figure() {
   fi
 }
 
-# Merge the data of the passing tests and check it against the target
-# A shortfall, or a cover point of the verification plan that no passing test
-# hit, fails unless dv/coverage_gaps.tsv lists it.
+# List the cover points of the plan
+plan_points() {
+  awk '/^Cover points$/ { start = NR } start && NR > start + 1 && /^---/ { exit } start' "$plan" |
+    grep -oE '``[a-z_]+\.[a-z0-9_]+``' | tr -d '`' | sort -u
+}
+
+# Merge the data of every test and check it against the target
+# A test that failed or wrote no data fails the report, except a listed
+# known issue, whose data is merged when it ran to its end.
 report() {
-  local test_dir=$1 output_dir=$2 status=0 name dir summary
+  local test_dir=$1 output_dir=$2 status=0 name dir summary verdict
   local data=() logs=()
   rm -rf "$output_dir/annotated" "$output_dir/files"
   mkdir -p "$output_dir/files"
 
-  # Take the data of passing tests only
+  # Take the data of the tests
   for dir in "$test_dir"/*/; do
     name=$(basename "$dir")
-    if [[ $(cut -f1 "$dir/verdict" 2>/dev/null) != pass ]]; then
-      echo "note: $name did not pass, its coverage is left out"
+    verdict=$(cut -f1 "$dir/verdict" 2>/dev/null || echo none)
+    if [[ $verdict != pass && $verdict != known ]]; then
+      echo "error: $name did not pass under coverage ($verdict), see $dir/run.log"
+      status=1
       continue
     fi
     if [[ ! -f $dir/coverage.dat ]]; then
-      echo "error: $name passed but wrote no coverage data" >&2
+      echo "error: $name wrote no coverage data"
       status=1
       continue
     fi
@@ -207,32 +285,36 @@ report() {
   check_figure line "$lp" || status=1
   check_figure branch "$bp" || status=1
 
-  # Check the cover points of the plan on the same tests
-  local point hit count=0
+  # Check every cover point of the plan on the same tests
+  local point hit points count=0
+  points=$(plan_points)
+  if [[ -z $points ]]; then
+    echo "error: no cover points found in $plan" >&2
+    return 1
+  fi
   hit=$(sed -n 's/^cover \([^:]*\): [0-9]*$/\1/p' "${logs[@]}" | sort -u)
   while read -r point; do
     if grep -qxF "$point" <<<"$hit"; then
       count=$((count + 1))
-    elif awk -v p="$point" '$1 == "cover" && $2 == p { found = 1 } END { exit !found }' "$gaps"; then
-      echo "cover $point: not hit, a known gap"
     else
-      echo "cover $point: FAIL, not hit by any passing test"
+      echo "cover $point: FAIL, hit by no test"
       status=1
     fi
-  done < <(awk '/^Cover points$/ { start = NR } start && NR > start + 1 && /^---/ { exit } start' \
-    "$plan" | grep -oE '``[a-z_]+\.[a-z0-9_]+``' | tr -d '`' | sort -u)
-  echo "cover points hit: $count"
+  done <<<"$points"
+  echo "cover points hit: $count of $(wc -l <<<"$points")"
 
   echo "report: $output_dir/summary.txt, annotated sources in $output_dir/annotated"
   return $status
 }
 
 case ${1:-} in
+  list) make_list "$2" "$3" ;;
   build) build_all "$2" "$3" ;;
+  build-one) build_one "$2" "$3" "$4" "$5" ;;
   run) run_one "$2" ;;
   report) report "$2" "$3" ;;
   *)
-    echo "usage: $0 build LIST BUILD_DIR | run BUILD_DIR | report TEST_DIR OUTPUT_DIR" >&2
+    echo "usage: $0 list LIST OUTPUT | build LIST BUILD_DIR | run BUILD_DIR | report TEST_DIR OUTPUT_DIR" >&2
     exit 2
     ;;
 esac
