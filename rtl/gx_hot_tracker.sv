@@ -36,6 +36,7 @@ module gx_hot_tracker
   localparam int unsigned INDEX_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
   localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam int unsigned FAR_W = (FAR > 1) ? $clog2(FAR) : 1;
+  localparam int unsigned HOST_INDEX_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam int unsigned LFSR_W = 32;
   localparam int unsigned MASK_W = 15;
   localparam int unsigned DROPS_W = 3;
@@ -112,7 +113,7 @@ module gx_hot_tracker
 
   // Removal
   logic forget_held;
-  logic [GX_HOST_W-1:0] forget_held_host;
+  logic [HOST_INDEX_W-1:0] forget_held_host;
   logic [GX_POOL_PAGE_W-1:0] forget_held_page;
   logic [ENTRIES-1:0] forget_match;
 
@@ -308,8 +309,10 @@ module gx_hot_tracker
   end
 
   always_ff @(posedge clk) begin
+    // Keep only the index bits of this build, so that the tables are never
+    // read past their end. A host out of range leaves forget_held low.
     if (forget_valid) begin
-      forget_held_host <= forget_host;
+      forget_held_host <= HOST_INDEX_W'(forget_host);
       forget_held_page <= forget_page;
     end
   end
