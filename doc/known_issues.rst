@@ -112,11 +112,17 @@ data corruption or hang.
        was proved before the histogram readout and the policy registers were
        added. The check of the larger control block now runs out of its 600 s
        budget, so the row is waived instead of proved.
-   * - Kill of mutant M17
-     - Test weakness
-     - M17 (``rtl/gx_chan_pool.sv``) is killed only by the slow-egress phase of
-       ``gx_chan_tb``, and only with the random draws that phase sees at the
-       test's seed. Reordering the phases of that test can let it survive.
+   * - Mutant M33
+     - Survivor, not proved
+     - M33 (``rtl/gx_hot_table.sv``) breaks a tie of the candidate sort on a
+       lower or equal index instead of a lower one. The two forms differ only
+       at the place of the target entry itself, when its estimate equals the
+       new one, and both then leave the entry where it was. While the order
+       stays sorted, which its assertions check, no test can kill it. The
+       equivalence check of ``gx_hot_table`` ran out of its 600 s budget at
+       64 candidates and also at the two of the proof build, since it would
+       need the sort order as an invariant. Both waivers are taken, so
+       ``make mutants`` fails on this row.
    * - A set whose every way holds a locked line
      - Limitation
      - Further misses to that set wait forever. It takes as many failed table
@@ -129,12 +135,6 @@ data corruption or hang.
    * - ``TABLE_WRITE`` fault of a table-init write
      - Limitation
      - It carries no address.
-   * - A bypassed completion held at the channel output
-     - Test gap
-     - The channel offers a read completion from a bypass register in the
-       cycle after its R beat. No test holds such a completion waiting (the
-       egress lowers its ready only after a take), so only an assertion that a
-       waiting completion stays stable protects that case.
    * - Directed tests of two pipeline model counterexamples
      - Test gap
      - The RTL masks ways with replays pending out of the victim choice and

@@ -559,6 +559,125 @@ summary line.
      - Every hot page of a host with room promoted, and a hot page swapped in
        at the cap
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of ``rtl/*.sv`` on
+Verilator (``--coverage-line``) over every test of ``dv/tests.list``, with the
+file lists, tops, seeds and plusargs of ``make test``. The testbench files are
+not counted. Each file list and top is built once and its tests share that
+build. The builds compile in one pool of ``JOBS`` cores, the largest first,
+and then ``TEST_JOBS`` tests run at once, the sized tests first and then the
+tests of the larger builds. ``verilator_coverage`` merges the data of all
+tests with the instance names dropped, so that every instance of a line adds
+to the same point.
+
+The target passes when all of the following hold:
+
+- At least 90% of the lines and 90% of the branches are hit, less the
+  exclusions of ``dv/coverage_waivers.tsv``. A shortfall passes only when
+  ``dv/coverage_gaps.tsv`` lists it with its figure and *Known issues* gives
+  the reason.
+- Every test passes under coverage and writes its data. A test marked as a
+  known issue may fail its own checks, but it must run to its end, and its
+  data is merged.
+- Every cover point of *Cover points* is hit by some test. The list is read
+  from this document, so a point added to the table is checked at once.
+
+Every exclusion names its lines by a pattern and gives its reason in
+``dv/coverage_waivers.tsv``. A pattern that selects no line fails the report,
+so a waiver cannot outlive its code. Checker logic under ``ifndef SYNTHESIS``
+is excluded as a whole. A test that is too long for the instrumented model
+gets shorter plusargs in ``dv/coverage_sizes.tsv``, with the reason. Its cover
+points must still be hit at that size.
+
+The report is written to ``build/coverage/summary.txt``, one line per file
+with the worst first, and the annotated sources to
+``build/coverage/annotated/``.
+
+Mutants
+-------
+
+The deliberate test bugs of ``dv/mutants/mutants.tsv`` check that the unit
+tests notice a changed line. ``dv/mutants/README.rst`` describes the draw,
+the runner and the results. The table holds 40 rows over ten units, 20 of
+them in control logic. Rows M32 to M41 were drawn for the hot-page tracker,
+the cold scanner and the policy engine once their unit tests passed, and each
+was run against its unit test:
+
+.. list-table:: Mutants of the tiering units
+   :header-rows: 1
+   :widths: 8 34 12 12 34
+
+   * - Row
+     - Line
+     - Class
+     - Test
+     - Result
+   * - M32
+     - ``rtl/gx_hot_table.sv``, lowest free entry
+     - data
+     - ``tracker_large``
+     - killed
+   * - M33
+     - ``rtl/gx_hot_table.sv``, key compare of the sort
+     - control
+     - ``tracker_large``
+     - survived, see *Known issues*
+   * - M34
+     - ``rtl/gx_hot_tracker.sv``, histogram bin of an estimate
+     - control
+     - ``tracker_large``
+     - killed
+   * - M35
+     - ``rtl/gx_hot_table.sv``, estimate readout
+     - data
+     - ``tracker_large``
+     - killed
+   * - M36
+     - ``rtl/gx_cold_lists.sv``, host of an update
+     - control
+     - ``scanner_large``
+     - killed
+   * - M37
+     - ``rtl/gx_cold_lists.sv``, pages not yet listed
+     - data
+     - ``scanner_large``
+     - killed
+   * - M38
+     - ``rtl/gx_policy.sv``, issue of a decision
+     - control
+     - ``gx_control_tb``
+     - killed
+   * - M39
+     - ``rtl/gx_policy.sv``, status of a finished move
+     - control
+     - ``gx_control_tb``
+     - killed
+   * - M40
+     - ``rtl/gx_policy.sv``, reason of a command's move
+     - data
+     - ``gx_control_tb``
+     - killed
+   * - M41
+     - ``rtl/gx_policy_quota.sv``, shortfall sum
+     - data
+     - ``gx_control_tb``
+     - killed
+
+M17 (``rtl/gx_chan_pool.sv``) is caught by ``gx_chan_directed_tb``. Its
+pool test lets a read and a write of two hosts without reservations meet at
+the tracker pool when it has room for one more tracker, with the rest reserved
+for a third host, and checks every cycle that the trackers held and reserved
+never exceed the pool. The write follows the read by every offset from -8 to
+8 cycles, so the two reach the pool in the same cycle whatever the depth of
+their issue paths, and the test fails if they never do.
+
+The same testbench holds a read completion that took the bypass from its R
+beat: it closes the egress in the first cycle the completion is offered,
+keeps it closed for one, two and six cycles, and checks that the completion
+waits unchanged and is delivered once with the data of the memory model.
+
 Status
 ------
 
