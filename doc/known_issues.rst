@@ -101,11 +101,16 @@ data corruption or hang.
        CI. The cover point ``host.all_tags_outstanding`` is hit by no test.
    * - Reads past the end of an array
      - Elaboration warning
-     - ``make elab`` warns that an index can pass the end of three arrays: the
-       forget match of the hot-page tracker in the small build (a host index of
-       three bits against two hosts), and the flop RAMs of 80 and 224 words.
-       The callers never present such an index, but no assertion checks the
-       tracker's host index, and a netlist would read any value there.
+     - ``make elab`` passes, but warns on both builds that a read can pass
+       the end of two flop RAMs, because their depths are not powers of two:
+       the 80-word write-data buffer of each host port (``u_wdb`` of
+       ``rtl/gx_host_ingress.sv``) and the 224-word RAMs of each channel's
+       trackers (``rtl/gx_chan_tracker.sv``). The RAM wrapper asserts in
+       simulation that every enabled read and write address lies below its
+       depth, so a caller that presented such an address fails its test, but
+       a netlist would read any value there. The removal index of the
+       hot-page tracker is only as wide as the hosts of the build, and the
+       small build no longer warns on it.
    * - Mutant M06
      - Waived
      - M06 (``rtl/gx_csr.sv``) cannot change the outputs, and its equivalence
