@@ -563,9 +563,11 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of ``rtl/*.sv`` on
-Verilator (``--coverage-line``) over every test of ``dv/tests.list``, with the
+Verilator (``--coverage-line``) over the tests of ``dv/tests.list``, with the
 file lists, tops, seeds and plusargs of ``make test``. The testbench files are
-not counted. Each file list and top is built once and its tests share that
+not counted. The self-tests of the testbench on its loopback stand-in
+(``loopback`` and ``mem_model``) are left out, because they compile no design
+module and their cover points are hit on the stand-in. Each file list and top is built once and its tests share that
 build. The builds compile in one pool of ``JOBS`` cores, the largest first,
 and then ``TEST_JOBS`` tests run at once, the sized tests first and then the
 tests of the larger builds. ``verilator_coverage`` merges the data of all

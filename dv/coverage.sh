@@ -13,15 +13,15 @@ build_name() {
   printf '%s.%s' "${1//\//_}" "$2"
 }
 
-# Count the source lines behind a file list, nested lists included
-list_lines() {
-  local list=$1 entry total=0 count
+# Count the lines of design modules behind a file list, nested lists included
+rtl_lines() {
+  local list=$1 entry rest total=0 count
   while read -r entry rest; do
     case $entry in
       "" | \#* | //*) ;;
-      -f) count=$(list_lines "$rest") total=$((total + count)) ;;
-      -*) ;;
-      *) [[ -f $entry ]] && total=$((total + $(wc -l <"$entry"))) ;;
+      -f) count=$(rtl_lines "$rest") total=$((total + count)) ;;
+      -* | rtl/gx_pkg.sv) ;;
+      rtl/*) [[ -f $entry ]] && total=$((total + $(wc -l <"$entry"))) ;;
     esac
   done <"$list"
   echo "$total"
@@ -29,6 +29,9 @@ list_lines() {
 
 # Write the coverage list: the tests of LIST with the plusargs of the size
 # table, the sized tests first, then the larger builds first
+# A test whose file list holds no design module, such as a self-test of the
+# testbench on its loopback stand-in, is left out. It measures no line of the
+# design, and its cover points were hit on the stand-in.
 make_list() {
   local list=$1 output=$2 name extra reason files top rest order
   local -A extra_of=()
@@ -50,13 +53,17 @@ make_list() {
   mkdir -p "$(dirname "$output")"
   while read -r name files top rest; do
     [[ -z $name || $name == \#* ]] && continue
+    if [[ -z ${lines[$files]:-} ]]; then
+      lines[$files]=$([[ -f $files ]] && rtl_lines "$files" || echo missing)
+    fi
+    if [[ ${lines[$files]} == 0 ]]; then
+      echo "left out: ${name#!}, whose file list $files holds no design module" >&2
+      continue
+    fi
     order=1
     [[ -n ${extra_of[${name#!}]:-} ]] && order=0
-    if [[ -z ${lines[$files]:-} ]]; then
-      lines[$files]=$([[ -f $files ]] && list_lines "$files" || echo 0)
-    fi
-    printf '%s\t%s\t%s %s %s %s %s\n' "$order" "${lines[$files]}" "$name" "$files" "$top" \
-      "${rest:-}" "${extra_of[${name#!}]:-}"
+    printf '%s\t%s\t%s %s %s %s %s\n' "$order" "${lines[$files]/missing/0}" "$name" "$files" \
+      "$top" "${rest:-}" "${extra_of[${name#!}]:-}"
   done <"$list" | sort -s -t $'\t' -k1,1n -k2,2nr | cut -f3 >"$output"
   echo "coverage list: $(wc -l <"$output") tests, ${#extra_of[@]} of them sized for coverage"
 }
