@@ -89,16 +89,28 @@ data corruption or hang.
        in which that tag's response is sent is accepted. The block accepts it,
        and the formal harness of the host ports follows the block.
    * - Line and branch coverage
-     - Not in CI, not run on the current design
-     - ``make coverage`` measures line and branch coverage of ``rtl/*.sv`` on
-       Verilator over ``dv/tests.list``, with the exclusions of
-       ``dv/coverage_waivers.tsv`` and the accepted gaps of
-       ``dv/coverage_gaps.tsv``. Its only run was on the design before the
-       hot-page tracker, the cold scanner and the automatic policy were added,
-       where it gave 99.0% of lines and 98.6% of branches and hit 28 of 34
-       cover points, and took 51 minutes on three cores. It has not been run
-       since, so its waivers may name lines that have moved, and it is not in
-       CI. The cover point ``host.all_tags_outstanding`` is hit by no test.
+     - Not measured on the current design
+     - ``make coverage`` runs in CI, but no run over the current design has
+       finished. The one full run was started on a shared machine that had
+       about 25 runnable jobs on its 8 cores, and was stopped after about 23
+       minutes, still compiling its first four builds. The only full result is
+       from the design before the hot-page tracker, the cold scanner and the
+       automatic policy: 99.0% of lines and 98.6% of branches, 28 of 34 cover
+       points, 51 minutes on three cores. On the same loaded machine the unit
+       tests of the tiering units alone (``tracker_*``, ``scanner_*``,
+       ``gx_control_tb``, ``gx_tiering_tb``) gave 98.3% of the 479 lines and
+       97.5% of the 394 branches of the files they compile, with every line of
+       ``gx_hot_sketch.sv``, ``gx_hot_table.sv``, ``gx_cold_lists.sv`` and
+       ``gx_policy_auto.sv`` hit. That run took 24 minutes, 37 CPU minutes of
+       which were its seven builds, while the tests took 10 s or less each.
+       The instrumented build of the large top alone took 25 CPU minutes, and
+       ``gx_top_main_large`` ran for 204 CPU seconds. The full run therefore
+       needs roughly four CPU hours, about half an hour on 8 free cores but
+       two hours on two, which would take CI past its 120 minutes. No test is
+       sized in ``dv/coverage_sizes.tsv`` yet, because no run has measured the
+       instrumented time of each test. The cover point
+       ``host.all_tags_outstanding`` is hit by no test, so the target fails
+       until one does.
    * - Reads past the end of an array
      - Elaboration warning
      - ``make elab`` passes, but warns on both builds that a read can pass
