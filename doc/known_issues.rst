@@ -124,28 +124,50 @@ data corruption or hang.
        grant bound is stated or proved for them. Their unoffered cycles are
        scanner visits, which ``SCAN_INTERVAL`` paces but no share limits.
    * - Line and branch coverage
-     - Not in CI, not run on the current design
-     - ``make coverage`` measures line and branch coverage of ``rtl/*.sv`` on
-       Verilator over ``dv/tests.list``, with the exclusions of
-       ``dv/coverage_waivers.tsv`` and the accepted gaps of
-       ``dv/coverage_gaps.tsv``. Its only run was on the design before the
-       hot-page tracker, the cold scanner and the automatic policy were added,
-       where it gave 99.0% of lines and 98.6% of branches and hit 28 of 34
-       cover points, and took 51 minutes on three cores. It has not been run
-       since, so its waivers may name lines that have moved, and it is not in
-       CI. The cover point ``host.all_tags_outstanding`` is hit by no test.
+     - Not measured on the current design
+     - ``make coverage`` runs in CI, but no run over the current design has
+       finished. The one full run was started on a shared machine that had
+       about 25 runnable jobs on its 8 cores, and was stopped after about 23
+       minutes, still compiling its first four builds. The only full result is
+       from the design before the hot-page tracker, the cold scanner and the
+       automatic policy: 99.0% of lines and 98.6% of branches, 28 of 34 cover
+       points, 51 minutes on three cores. On the same loaded machine the unit
+       tests of the tiering units alone (``tracker_*``, ``scanner_*``,
+       ``gx_control_tb``, ``gx_tiering_tb``) gave 98.3% of the 479 lines and
+       97.5% of the 394 branches of the files they compile, with every line of
+       ``gx_hot_sketch.sv``, ``gx_hot_table.sv``, ``gx_cold_lists.sv`` and
+       ``gx_policy_auto.sv`` hit. That run took 24 minutes, 37 CPU minutes of
+       which were its seven builds, while the tests took 10 s or less each.
+       The instrumented build of the large top alone took 25 CPU minutes, and
+       ``gx_top_main_large`` ran for 204 CPU seconds. The full run therefore
+       needs roughly four CPU hours, about half an hour on 8 free cores but
+       two hours on two, which would take CI past its 120 minutes. No test is
+       sized in ``dv/coverage_sizes.tsv`` yet, because no run has measured the
+       instrumented time of each test. The cover point
+       ``host.all_tags_outstanding`` is hit by no test, so the target fails
+       until one does.
    * - Reads past the end of an array
      - Elaboration warning
-     - ``make elab`` warns that an index can pass the end of three arrays: the
-       forget match of the hot-page tracker in the small build (a host index of
-       three bits against two hosts), and the flop RAMs of 80 and 224 words.
-       The callers never present such an index, but no assertion checks the
-       tracker's host index, and a netlist would read any value there.
-   * - Kill of mutant M17
-     - Test weakness
-     - M17 (``rtl/gx_chan_pool.sv``) is killed only by the slow-egress phase of
-       ``gx_chan_tb``, and only with the random draws that phase sees at the
-       test's seed. Reordering the phases of that test can let it survive.
+     - ``make elab`` passes, but warns on both builds that a read can pass
+       the end of two flop RAMs, because their depths are not powers of two:
+       the 80-word write-data buffer of each host port (``u_wdb`` of
+       ``rtl/gx_host_ingress.sv``) and the 224-word RAMs of each channel's
+       trackers (``rtl/gx_chan_tracker.sv``). The RAM wrapper asserts in
+       simulation that every enabled read and write address lies below its
+       depth, so a caller that presented such an address fails its test, but
+       a netlist would read any value there. The removal index of the
+       hot-page tracker is only as wide as the hosts of the build, and the
+       small build no longer warns on it.
+   * - Mutant M34
+     - Survivor, not proved
+     - M34 (``rtl/gx_hot_table.sv``) breaks a tie of the candidate sort on a
+       lower or equal index instead of a lower one. The two forms differ only
+       at the place of the target entry itself, when its estimate equals the
+       new one, and both then leave the entry where it was. While the order
+       stays sorted, which its assertions check, no test can kill it. The
+       equivalence check of ``gx_hot_table`` ran out of its 600 s budget at
+       64 candidates and also at the two of the proof build, since it would
+       need the sort order as an invariant.
    * - Faults of the table walker when both near channels fail at once
      - Limitation
      - The walker keeps two pending faults per near channel and drops further
@@ -153,12 +175,6 @@ data corruption or hang.
    * - ``TABLE_WRITE`` fault of a table-init write
      - Limitation
      - It carries no address.
-   * - A bypassed completion held at the channel output
-     - Test gap
-     - The channel offers a read completion from a bypass register in the
-       cycle after its R beat. No test holds such a completion waiting (the
-       egress lowers its ready only after a take), so only an assertion that a
-       waiting completion stays stable protects that case.
    * - Host weights at the channels
      - Failing test
      - ``gx_top_weights_large`` backlogs all eight hosts (weights 1, 1, 2, 2,
