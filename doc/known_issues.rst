@@ -159,15 +159,17 @@ data corruption or hang.
        hot-page tracker is only as wide as the hosts of the build, and the
        small build no longer warns on it.
    * - Mutant M34
-     - Survivor, not proved
+     - Waived
      - M34 (``rtl/gx_hot_table.sv``) breaks a tie of the candidate sort on a
        lower or equal index instead of a lower one. The two forms differ only
        at the place of the target entry itself, when its estimate equals the
        new one, and both then leave the entry where it was. While the order
        stays sorted, which its assertions check, no test can kill it. The
        equivalence check of ``gx_hot_table`` ran out of its 600 s budget at
-       64 candidates and also at the two of the proof build, since it would
-       need the sort order as an invariant.
+       64 candidates and at the two of the proof build, and the miter of
+       ``formal/mutants/miter.sh`` gave no answer in 400 s, since a proof
+       needs the sort order as an invariant. The row is waived, the second of
+       the two waivers the mutant rules allow.
    * - Faults of the table walker when both near channels fail at once
      - Limitation
      - The walker keeps two pending faults per near channel and drops further
