@@ -124,9 +124,9 @@ data corruption or hang.
        grant bound is stated or proved for them. Their unoffered cycles are
        scanner visits, which ``SCAN_INTERVAL`` paces but no share limits.
    * - Line and branch coverage
-     - Not measured on the current design
-     - ``make coverage`` runs in CI, but no run over the current design has
-       finished. The one full run was started on a shared machine that had
+     - Not in CI, not measured on the current design
+     - ``make coverage`` is built but is not run by CI, and no run over the
+       current design has finished. The one full run was started on a shared machine that had
        about 25 runnable jobs on its 8 cores, and was stopped after about 23
        minutes, still compiling its first four builds. The only full result is
        from the design before the hot-page tracker, the cold scanner and the
@@ -144,8 +144,10 @@ data corruption or hang.
        two hours on two, which would take CI past its 120 minutes. No test is
        sized in ``dv/coverage_sizes.tsv`` yet, because no run has measured the
        instrumented time of each test. The cover point
-       ``host.all_tags_outstanding`` is hit by no test, so the target fails
-       until one does.
+       ``host.all_tags_outstanding`` is hit by no test, because no host can
+       reach 256 outstanding requests (see *256 tags outstanding*), so the
+       target fails until one does. CI leaves coverage out until a run fits
+       its time and the cover points can be hit.
    * - Reads past the end of an array
      - Elaboration warning
      - ``make elab`` passes, but warns on both builds that a read can pass
