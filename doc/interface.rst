@@ -308,10 +308,12 @@ Memory channels
 
 Each channel is an AXI4 manager with 512-bit data, 44-bit addresses and 8-bit
 IDs. Every transaction is a single 64-byte beat: ``len`` 0, ``size`` 6,
-``burst`` INCR, ``lock``, ``cache``, ``prot`` and ``qos`` 0. A write carries
-all byte strobes except a host write, which carries the host's strobes. The ID
-is a tracker index of the channel, and IDs are reused only after their
-response. ``r_ready`` and ``b_ready`` are high at all times outside reset.
+``burst`` INCR, ``lock``, ``cache`` and ``prot`` 0. ``qos`` is 1 for a
+transfer of the traffic class (table, list and copy traffic) and 0 for a host
+transfer, so that the memory and its monitors can tell them apart. A write
+carries all byte strobes except a host write, which carries the host's
+strobes. The ID is a tracker index of the channel, and IDs are reused only
+after their response. A class transfer may use any ID. ``r_ready`` and ``b_ready`` are high at all times outside reset.
 
 .. list-table:: Traffic on the channels
    :header-rows: 1

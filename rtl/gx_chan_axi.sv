@@ -54,6 +54,8 @@ module gx_chan_axi
   localparam int unsigned W_COUNT_W = $clog2(W_DEPTH + 1);
   localparam int unsigned AHEAD_W = 4;
   localparam logic [3:0] AXI_CACHE_NONE = 4'b0000;
+  localparam logic [3:0] AXI_QOS_HOST = 4'd0;
+  localparam logic [3:0] AXI_QOS_CLASS = 4'd1;
 
   typedef struct packed {
     logic                  class_traffic;
@@ -183,6 +185,7 @@ module gx_chan_axi
     axi_req.ar.size = GX_AXI_SIZE_64B;
     axi_req.ar.burst = GX_AXI_BURST_INCR;
     axi_req.ar.cache = AXI_CACHE_NONE;
+    axi_req.ar.qos = ar_head.class_traffic ? AXI_QOS_CLASS : AXI_QOS_HOST;
     axi_req.aw_valid = aw_valid;
     axi_req.aw.id = GX_AXI_ID_W'(aw_head.id);
     axi_req.aw.addr = {aw_head.caddr, GX_LINE_OFFSET_W'(0)};
@@ -190,6 +193,7 @@ module gx_chan_axi
     axi_req.aw.size = GX_AXI_SIZE_64B;
     axi_req.aw.burst = GX_AXI_BURST_INCR;
     axi_req.aw.cache = AXI_CACHE_NONE;
+    axi_req.aw.qos = aw_head.class_traffic ? AXI_QOS_CLASS : AXI_QOS_HOST;
     axi_req.w_valid = w_valid && (aw_ahead != '0);
     axi_req.w = w_head;
     axi_req.r_ready = response_ready;

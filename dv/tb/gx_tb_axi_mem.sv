@@ -49,7 +49,7 @@ module gx_tb_axi_mem
 
   function automatic bit ax_fields_ok(gx_axi_ax_t ax);
     return ax.len == 8'd0 && ax.size == GX_AXI_SIZE_64B && ax.burst == GX_AXI_BURST_INCR &&
-        ax.lock == 1'b0 && ax.cache == 4'd0 && ax.prot == 3'd0 && ax.qos == 4'd0 &&
+        ax.lock == 1'b0 && ax.cache == 4'd0 && ax.prot == 3'd0 && ax.qos <= 4'd1 &&
         ax.addr[GX_LINE_OFFSET_W-1:0] == '0;
   endfunction
 

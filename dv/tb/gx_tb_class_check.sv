@@ -22,7 +22,7 @@ module gx_tb_class_check
     input logic                             pready
 );
 
-  localparam int unsigned CLASS_ID_FIRST = 224;
+  localparam logic [3:0] CLASS_QOS = 4'd1;
   localparam int unsigned SHARE_MASK = 32'h1FFF;
   localparam int unsigned REPORTS_PER_QUEUE = 4;
 
@@ -94,11 +94,11 @@ module gx_tb_class_check
       if (enabled && model != null) begin
         for (int channel = 0; channel < CHANNELS; channel++) begin
           if (axi_req[channel].ar_valid === 1'b1 && axi_rsp[channel].ar_ready === 1'b1 &&
-              axi_req[channel].ar.id >= CLASS_ID_FIRST) begin
+              axi_req[channel].ar.qos == CLASS_QOS) begin
             count(channel, 0);
           end
           if (axi_req[channel].aw_valid === 1'b1 && axi_rsp[channel].aw_ready === 1'b1 &&
-              axi_req[channel].aw.id >= CLASS_ID_FIRST) begin
+              axi_req[channel].aw.qos == CLASS_QOS) begin
             count(channel, 1);
           end
         end

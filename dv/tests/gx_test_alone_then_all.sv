@@ -17,7 +17,7 @@ module gx_test_alone_then_all;
   localparam int unsigned NEAR_CHANS = TB_NEAR_CHANS;
   localparam int unsigned FAR_CHANS = TB_FAR_CHANS;
   localparam longint unsigned PAGES = 64;
-  localparam int unsigned CLASS_ID_FIRST = 224;
+  localparam logic [3:0] CLASS_QOS = 4'd1;
   localparam int unsigned SHARE = 512;
 
   // Rate counter settings at their reset values
@@ -64,11 +64,11 @@ module gx_test_alone_then_all;
         both_cycles++;
       end
       if (tb.axi_req[channel].ar_valid === 1'b1 && tb.axi_rsp[channel].ar_ready === 1'b1 &&
-          tb.axi_req[channel].ar.id < CLASS_ID_FIRST) begin
+          tb.axi_req[channel].ar.qos != CLASS_QOS) begin
         grant(0, tb.axi_req[channel].ar.addr);
       end
       if (tb.axi_req[channel].aw_valid === 1'b1 && tb.axi_rsp[channel].aw_ready === 1'b1 &&
-          tb.axi_req[channel].aw.id < CLASS_ID_FIRST) begin
+          tb.axi_req[channel].aw.qos != CLASS_QOS) begin
         grant(1, tb.axi_req[channel].aw.addr);
       end
     end

@@ -16,7 +16,7 @@ module gx_test_share_change;
   localparam int unsigned CHANNELS = TB_CHANNELS;
   localparam int unsigned NEAR_CHANS = TB_NEAR_CHANS;
   localparam longint unsigned PAGES = 64;
-  localparam int unsigned CLASS_ID_FIRST = 224;
+  localparam logic [3:0] CLASS_QOS = 4'd1;
   localparam int unsigned PINS = 8;
   localparam longint unsigned FIRST_PIN_PAGE = 40;
 
@@ -40,12 +40,12 @@ module gx_test_share_change;
     if (tb.rst_n === 1'b1) begin
       for (int channel = 0; channel < CHANNELS; channel++) begin
         if (tb.axi_req[channel].ar_valid === 1'b1 && tb.axi_rsp[channel].ar_ready === 1'b1 &&
-            tb.axi_req[channel].ar.id >= CLASS_ID_FIRST) begin
+            tb.axi_req[channel].ar.qos == CLASS_QOS) begin
           class_total[stage][channel][0]++;
           if (channel >= NEAR_CHANS) copy_reads++;
         end
         if (tb.axi_req[channel].aw_valid === 1'b1 && tb.axi_rsp[channel].aw_ready === 1'b1 &&
-            tb.axi_req[channel].aw.id >= CLASS_ID_FIRST) begin
+            tb.axi_req[channel].aw.qos == CLASS_QOS) begin
           class_total[stage][channel][1]++;
         end
       end

@@ -17,7 +17,7 @@ module gx_test_slots16;
   localparam int unsigned NEAR_CHANS = TB_NEAR_CHANS;
   localparam int unsigned FAR_CHANS = TB_FAR_CHANS;
   localparam longint unsigned PAGES = 128;
-  localparam int unsigned CLASS_ID_FIRST = 224;
+  localparam logic [3:0] CLASS_QOS = 4'd1;
   localparam int unsigned SLOTS = 16;
 
   // A taken command keeps its room in the eight-entry completion queue until it completes, so
@@ -80,7 +80,7 @@ module gx_test_slots16;
       for (int channel = NEAR_CHANS; channel < CHANNELS; channel++) begin
         // Copy reads start on the source frame, a far frame of the page
         if (tb.axi_req[channel].ar_valid === 1'b1 && tb.axi_rsp[channel].ar_ready === 1'b1 &&
-            tb.axi_req[channel].ar.id >= CLASS_ID_FIRST) begin
+            tb.axi_req[channel].ar.qos == CLASS_QOS) begin
           automatic longint unsigned frame = far_frame_of(
               channel, caddr_t'(tb.axi_req[channel].ar.addr >> GX_LINE_OFFSET_W));
           if (watched.exists(frame)) begin
@@ -107,7 +107,7 @@ module gx_test_slots16;
       end
       for (int channel = 0; channel < NEAR_CHANS; channel++) begin
         if (rate_watch && tb.axi_req[channel].aw_valid === 1'b1 &&
-            tb.axi_rsp[channel].aw_ready === 1'b1 && tb.axi_req[channel].aw.id >= CLASS_ID_FIRST)
+            tb.axi_rsp[channel].aw_ready === 1'b1 && tb.axi_req[channel].aw.qos == CLASS_QOS)
         begin
           rate_writes[channel]++;
         end

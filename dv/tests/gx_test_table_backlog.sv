@@ -16,7 +16,7 @@ module gx_test_table_backlog;
   localparam int unsigned CHANNELS = TB_CHANNELS;
   localparam int unsigned NEAR_CHANS = TB_NEAR_CHANS;
   localparam longint unsigned PAGES = 1024;
-  localparam int unsigned CLASS_ID_FIRST = 224;
+  localparam logic [3:0] CLASS_QOS = 4'd1;
   localparam int unsigned SHARE = 512;
   localparam int unsigned VICTIM = 0;
   localparam int unsigned VICTIM_MISSES = 48;
@@ -52,7 +52,7 @@ module gx_test_table_backlog;
     if (tb.rst_n === 1'b1) begin
       for (int channel = 0; channel < NEAR_CHANS; channel++) begin
         if (tb.axi_req[channel].ar_valid === 1'b1 && tb.axi_rsp[channel].ar_ready === 1'b1 &&
-            tb.axi_req[channel].ar.id >= CLASS_ID_FIRST) begin
+            tb.axi_req[channel].ar.qos == CLASS_QOS) begin
           if (measuring) class_reads[channel]++;
           if (watch_armed && channel == watch_channel && !table_read_seen) begin
             if (caddr_t'(tb.axi_req[channel].ar.addr >> GX_LINE_OFFSET_W) == watch_caddr) begin

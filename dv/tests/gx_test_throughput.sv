@@ -24,7 +24,7 @@ module gx_test_throughput;
   localparam int unsigned QUEUED = 32;
   localparam int unsigned WARMUP = 2_000;
   localparam int unsigned WINDOW = 10_000;
-  localparam int unsigned CLASS_ID_FIRST = 224;
+  localparam logic [3:0] CLASS_QOS = 4'd1;
   localparam int unsigned SHARE = 512;
 
   // The pins run at the largest share, to keep the set-up short
@@ -65,7 +65,7 @@ module gx_test_throughput;
     longint unsigned key = page_key(channel, caddr_t'(ax.addr >> GX_LINE_OFFSET_W));
     in_flight[channel]++;
     if (!measuring) return;
-    if (ax.id >= CLASS_ID_FIRST) begin
+    if (ax.qos == CLASS_QOS) begin
       class_transfers[channel]++;
       return;
     end

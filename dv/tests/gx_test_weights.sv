@@ -18,7 +18,7 @@ module gx_test_weights;
   localparam int unsigned FAR_CHANS = TB_FAR_CHANS;
   localparam int unsigned CHANNEL = NEAR_CHANS;
   localparam longint unsigned PAGES = 64;
-  localparam int unsigned CLASS_ID_FIRST = 224;
+  localparam logic [3:0] CLASS_QOS = 4'd1;
   localparam int unsigned HOST_TRACKERS = 224;
   localparam int unsigned RATE_BURST = 16;
 
@@ -58,18 +58,18 @@ module gx_test_weights;
       if (tb.axi_req[CHANNEL].ar_valid === 1'b1) valid_cycles[0]++;
       if (tb.axi_req[CHANNEL].aw_valid === 1'b1) valid_cycles[1]++;
       if (tb.axi_req[CHANNEL].ar_valid === 1'b1 && tb.axi_rsp[CHANNEL].ar_ready === 1'b1) begin
-        count_grant(0, tb.axi_req[CHANNEL].ar.id, tb.axi_req[CHANNEL].ar.addr);
+        count_grant(0, tb.axi_req[CHANNEL].ar.qos, tb.axi_req[CHANNEL].ar.addr);
       end
       if (tb.axi_req[CHANNEL].aw_valid === 1'b1 && tb.axi_rsp[CHANNEL].aw_ready === 1'b1) begin
-        count_grant(1, tb.axi_req[CHANNEL].aw.id, tb.axi_req[CHANNEL].aw.addr);
+        count_grant(1, tb.axi_req[CHANNEL].aw.qos, tb.axi_req[CHANNEL].aw.addr);
       end
     end
   end
 
-  function automatic void count_grant(int unsigned direction, logic [GX_AXI_ID_W-1:0] id,
+  function automatic void count_grant(int unsigned direction, logic [3:0] qos,
                                       logic [GX_AXI_ADDR_W-1:0] addr);
     int host;
-    if (id >= CLASS_ID_FIRST) begin
+    if (qos == CLASS_QOS) begin
       class_grants[direction]++;
       return;
     end
