@@ -117,7 +117,10 @@ module gx_chan_wdrr #(
   // A turn starts with the quantum, less any debt, and never with more, so a
   // host that sat out keeps no savings.
   assign turn = !stay && next_valid;
-  assign grant_valid = stay || (next_valid && renewable[next_host]);
+  // Grant the next host in debt too when no eligible host could be granted,
+  // so that debt alone never leaves the channel idle.
+  assign grant_valid = stay || (next_valid && (renewable[next_host]
+      || (eligible & renewable) == '0));
   assign grant_host = stay ? current : next_host;
   assign grant_onehot = !grant_valid ? '0 : stay ? HOSTS'(1) << current : next_onehot;
 
