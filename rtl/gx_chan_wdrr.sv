@@ -26,7 +26,8 @@ module gx_chan_wdrr #(
   localparam int unsigned HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam int unsigned WIDE_W = CREDIT_W + 2;
   localparam int CREDIT_MIN = -(2 ** (CREDIT_W - 1));
-  localparam int unsigned DELTAS = 3;
+  // Every value of the two-bit delta, of which 0 to 2 occur
+  localparam int unsigned DELTAS = 4;
 
   typedef logic signed [CREDIT_W-1:0] credit_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
