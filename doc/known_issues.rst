@@ -150,14 +150,18 @@ data corruption or hang.
        its time and the cover points can be hit.
    * - Reads past the end of an array
      - Elaboration warning
-     - ``make elab`` passes, but warns on both builds that a read can pass
-       the end of two flop RAMs, because their depths are not powers of two:
-       the 80-word write-data buffer of each host port (``u_wdb`` of
-       ``rtl/gx_host_ingress.sv``) and the 224-word RAMs of each channel's
-       trackers (``rtl/gx_chan_tracker.sv``). The RAM wrapper asserts in
-       simulation that every enabled read and write address lies below its
-       depth, so a caller that presented such an address fails its test, but
-       a netlist would read any value there. The removal index of the
+     - ``make elab`` passes, but warns that a read can pass the end of six
+       arrays whose depths are not powers of two: the 80-word write-data
+       buffer of each host port (``u_wdb`` of ``rtl/gx_host_ingress.sv``), the
+       224-word RAMs of each channel's trackers (``rtl/gx_chan_tracker.sv``)
+       and the 224 copy-owned flags of the pool (``rtl/gx_chan_pool.sv``),
+       the 12-line RAMs and tags of a near channel's copy buffer part
+       (``rtl/gx_copy_buffer.sv``), and the 17 buckets of the share limiter
+       (``rtl/gx_share_limiter.sv``). Every index is produced by a counter or
+       a free list that stays below the depth, and the RAM wrapper asserts in
+       simulation that every enabled address lies below its depth, but no
+       assertion checks the pool flags, the copy tags or the buckets, and a
+       netlist would read any value past the end. The removal index of the
        hot-page tracker is only as wide as the hosts of the build, and the
        small build no longer warns on it.
    * - Mutant M34
