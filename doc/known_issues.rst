@@ -74,6 +74,20 @@ data corruption or hang.
        gates. The mapped RAM wrapper also adds three registers of the RAM's
        width to every macro instance to keep old data on a read in the cycle
        of a write and to hold its output.
+   * - Reads of a word in the cycle of its write
+     - Failing tests
+     - ``gx_ram_1r1w`` asserts that no word is read in the cycle in which it is
+       written (``a_no_read_of_write``), because the register-file macros
+       leave such a read undefined. Two units still make such reads. Each row
+       of the hot-page sketch reads the column written in that cycle, which
+       fails ``tracker_large``, ``tracker_small`` and every top-level test.
+       The tag, entry and access-bit RAMs of the remap store read the set
+       written in that cycle, which fails ``gx_remap_tb``,
+       ``gx_remap_large_tb`` and ``gx_remap_large_macro_tb``. Either unit must
+       skip such a read and forward the written value, or move to single-port
+       RAMs with a write queue. With the check turned off, the top-level
+       ``main``, ``random`` and ``errors`` tests of both builds pass, also on
+       the macro models.
    * - Gaps of the formal proofs
      - Limitation
      - The read after a commit (migration engine) and the one response per
