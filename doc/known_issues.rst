@@ -86,8 +86,9 @@ data corruption or hang.
        ``gx_remap_large_tb`` and ``gx_remap_large_macro_tb``. Either unit must
        skip such a read and forward the written value, or move to single-port
        RAMs with a write queue. With the check turned off, the top-level
-       ``main``, ``random`` and ``errors`` tests of both builds pass, also on
-       the macro models.
+       ``main``, ``random`` and ``errors`` tests of both builds pass, and so do
+       those of the large build and ``main`` of the small build on the macro
+       models (``dv/macros/top.f``, ``dv/macros/top_small.f``).
    * - Gaps of the formal proofs
      - Limitation
      - The read after a commit (migration engine) and the one response per
