@@ -52,28 +52,34 @@ data corruption or hang.
        about 70,000 cycles, about 1,100 cycles a page. No target binds this
        figure directly, but the Zipf target needs faster copies.
    * - Clock of the large build
-     - Missed target
-     - ``make synth`` misses the 2.5 ns clock at the slow corner by the
-       synthesis estimate of the layout. It missed by 660 ps with the scanner
-       visits new in the bank arbitration. Registering migration operations
-       before that arbitration brought it to 266 ps, with the latest path in
-       the policy engine's cap decisions. Registering those brought the policy
-       engine off the list, and the build then missed by 293 ps, with the
-       latest path from the valid bits of a bank's write-back buffer to its
-       accessed-bit registers, through the bank arbitration of cycle 4.
-       Closing it needs the RAM read address registered, one cycle more in
-       the bank, with the hazard checks of the walker and MSHRs extended to
-       cover that stage. Nothing is placed or routed, hold is not timed, and
-       ``make pnr`` is not built.
+     - Limitation
+     - ``make synth`` meets the 2.5 ns clock at the slow corner by the
+       synthesis estimate of the layout, with 6 ps to spare. The latest paths
+       run from the lookup stage of a remap bank to the access-bit RAM of its
+       store (6 ps), from the APB address to the read data register (156 ps)
+       and from a channel's AR FIFO to its AXI port (339 ps). With the remap
+       RAMs on single-port macros behind a write queue and with the rate
+       tiers, it meets the clock with 50 ps to spare, and the latest paths run
+       from a host's ingress queue to the page stage of its decoder (50 ps),
+       from the control registers to the fault queues of the walkers (59 ps),
+       from a channel's W FIFO to its AXI port (146 ps) and from the APB
+       address to the read data register (183 ps). The build missed by 293 ps
+       while every macro RAM wrapper registered a delayed write, a kept write
+       and its output at the RAM's width, and by 4 ps without those registers
+       until the line counts of the deferred-free queue were formed ahead of
+       the spill and fill decisions. Nothing is placed or routed, hold is not
+       timed, and ``make pnr`` is not built.
    * - Size of the large build
      - Observation
-     - 2.76 million cells, 0.70 million of them registers, 643,000 um2 of
-       which 247,000 um2 are 1,000 register-file macros (``make synth``). The
-       eight hot candidate tables, the per-host egress queues read through 192
-       read ports, and the 32 accessed-bit arrays in flops take most of the
-       gates. The mapped RAM wrapper also adds three registers of the RAM's
-       width to every macro instance to keep old data on a read in the cycle
-       of a write and to hold its output.
+     - 2.44 million cells, 0.59 million of them registers, 604,000 um2 of
+       which 255,000 um2 are 1,152 macros (200 single-port SRAMs and 952
+       register files), by ``make synth``. With the single-port remap RAMs and
+       the rate tiers, 2.43 million cells, 0.61 million registers and
+       632,000 um2, of which 280,000 um2 are 768 macros (392 single-port SRAMs
+       and 376 register files). By the rough count that synthesis prints while
+       it runs, the reads of the per-host egress queues make almost half of the
+       gates. The hot candidate tables and the accessed-bit arrays in flops are
+       the other large parts.
    * - Reads of a word in the cycle of its write
      - Failing tests
      - ``gx_ram_1r1w`` asserts that no word is read in the cycle in which it is
