@@ -77,32 +77,29 @@ data corruption or hang.
        about 70,000 cycles, about 1,100 cycles a page. No target binds this
        figure directly, but the Zipf target needs faster copies.
    * - Clock of the large build
-     - Missed target
-     - ``make synth`` misses the 2.5 ns clock at the slow corner by the
-       synthesis estimate of the layout. It missed by 660 ps with the scanner
-       visits new in the bank arbitration. Registering migration operations
-       before that arbitration brought it to 266 ps, with the latest path in
-       the policy engine's cap decisions. Registering those brought the policy
-       engine off the list, and the build then missed by 293 ps, with the
-       latest path from the valid bits of a bank's write-back buffer to its
-       accessed-bit registers, through the bank arbitration of cycle 4. The
-       bank now registers the granted operation before the RAM address, one
-       cycle more on the hit path. One bank synthesized alone (``make synth
-       SYNTH_TOP=gx_remap_bank``) then meets the clock by 20 ps by the
-       estimate, with 72 macros and its latest path from the table base
-       register into the walker's fault queue. The whole large build has not
-       been synthesized since. Nothing is placed or routed, hold is not timed,
+     - Limitation
+     - ``make synth`` meets the 2.5 ns clock at the slow corner by the
+       synthesis estimate of the layout, with 50 ps to spare, on the design
+       with the remap RAMs on single-port macros behind a write queue, the
+       macro RAM wrappers without registers of the RAM's width, and the rate
+       tiers. The latest paths run from a host's ingress queue to the page
+       stage of its decoder (50 ps), from the control registers to the fault
+       queues of the walkers (59 ps), from a channel's W FIFO to its AXI port
+       (146 ps) and from the APB address to the read data register (183 ps).
+       The build missed by 293 ps while the bank arbitration drove the RAM
+       address and every macro RAM wrapper registered a delayed write, a kept
+       write and its output at the RAM's width. That run predates the copies
+       on pool trackers and the last changes of the policy engine and the
+       deficit round robin. Nothing is placed or routed, hold is not timed,
        and ``make pnr`` is not built.
    * - Size of the large build
      - Observation
-     - 2.76 million cells, 0.70 million of them registers, 643,000 um2 of
-       which 247,000 um2 are 1,000 register-file macros (``make synth``). The
-       eight hot candidate tables, the per-host egress queues read through 192
-       read ports, and the 32 accessed-bit arrays in flops take most of the
-       gates. The mapped RAM wrapper also adds three registers of the RAM's
-       width to every macro instance to keep old data on a read in the cycle
-       of a write and to hold its output. These figures predate the move of
-       the remap tag and entry arrays to single-port SRAM macros.
+     - 2.43 million cells, 0.61 million registers and 632,000 um2, of which
+       280,000 um2 are 768 macros (392 single-port SRAMs and 376 register
+       files), by ``make synth`` on the same design. By the rough count that
+       synthesis prints while it runs, the reads of the per-host egress queues
+       make almost half of the gates. The hot candidate tables and the
+       accessed-bit arrays in flops are the other large parts.
    * - Gaps of the formal proofs
      - Limitation
      - The read after a commit (migration engine) is proved only to depth 24,
