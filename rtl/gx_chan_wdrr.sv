@@ -26,23 +26,21 @@ module gx_chan_wdrr #(
   localparam int unsigned HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam int unsigned WIDE_W = CREDIT_W + 2;
   localparam int CREDIT_MIN = -(2 ** (CREDIT_W - 1));
-  localparam int unsigned DELTAS = 3;
 
   typedef logic signed [CREDIT_W-1:0] credit_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
 
   credit_t credit[HOSTS];
   credit_t quantum[HOSTS];
-  credit_t kept_credit[HOSTS][DELTAS];
-  credit_t turned_credit[HOSTS][DELTAS];
+  credit_t kept_credit[HOSTS];
+  credit_t turned_credit[HOSTS];
   logic [HOSTS-1:0] pending_charge;
   logic [HOSTS-1:0] pending_extra;
   logic [HOSTS-1:0] at_least_zero;
   logic [HOSTS-1:0] above_zero;
   logic [HOSTS-1:0] above_one;
-  logic [HOSTS-1:0][DELTAS-1:0][2:0] kept_flags;
-  logic [HOSTS-1:0][DELTAS-1:0][2:0] turned_flags;
-  logic [HOSTS-1:0][1:0] delta;
+  logic [HOSTS-1:0][2:0] kept_flags;
+  logic [HOSTS-1:0][2:0] turned_flags;
   logic [HOSTS-1:0] positive;
   logic [HOSTS-1:0] renewable;
   logic [HOST_W-1:0] current;
@@ -121,23 +119,19 @@ module gx_chan_wdrr #(
   assign grant_host = stay ? current : next_host;
   assign grant_onehot = !grant_valid ? '0 : stay ? HOSTS'(1) << current : next_onehot;
 
-  // Precompute every credit a host can end the cycle with
+  // Work out the credit a host ends the cycle with, in its turn or not
+  // The pending charges are registered, so only the choice between the two
+  // waits for the turn.
   always_comb begin
     for (int h = 0; h < HOSTS; h++) begin
-      delta[h] = 2'd2 - 2'(pending_charge[h]) - 2'(pending_extra[h]);
-      for (int d = 0; d < DELTAS; d++) begin
-        wide_t kept;
-        wide_t turned;
-        kept = wide_t'(credit[h]) + wide_t'(d) - wide_t'(2);
-        turned = (kept > 0) ? wide_t'(quantum[h]) : kept + wide_t'(quantum[h]);
-        kept_credit[h][d] = (kept < wide_t'(CREDIT_MIN)) ? credit_t'(CREDIT_MIN) : credit_t'(kept);
-        turned_credit[h][d] = (turned < wide_t'(CREDIT_MIN)) ?
-            credit_t'(CREDIT_MIN) : credit_t'(turned);
-        kept_flags[h][d] = {kept_credit[h][d] > 1, kept_credit[h][d] > 0, kept_credit[h][d] >= 0};
-        turned_flags[h][d] = {
-          turned_credit[h][d] > 1, turned_credit[h][d] > 0, turned_credit[h][d] >= 0
-        };
-      end
+      wide_t kept;
+      wide_t turned;
+      kept = wide_t'(credit[h]) - wide_t'(pending_charge[h]) - wide_t'(pending_extra[h]);
+      turned = (kept > 0) ? wide_t'(quantum[h]) : kept + wide_t'(quantum[h]);
+      kept_credit[h] = (kept < wide_t'(CREDIT_MIN)) ? credit_t'(CREDIT_MIN) : credit_t'(kept);
+      turned_credit[h] = (turned < wide_t'(CREDIT_MIN)) ? credit_t'(CREDIT_MIN) : credit_t'(turned);
+      kept_flags[h] = {kept_credit[h] > 1, kept_credit[h] > 0, kept_credit[h] >= 0};
+      turned_flags[h] = {turned_credit[h] > 1, turned_credit[h] > 0, turned_credit[h] >= 0};
     end
   end
 
@@ -160,9 +154,8 @@ module gx_chan_wdrr #(
       for (int h = 0; h < HOSTS; h++) begin
         logic starts;
         starts = turn && next_host == HOST_W'(h);
-        credit[h] <= starts ? turned_credit[h][delta[h]] : kept_credit[h][delta[h]];
-        {above_one[h], above_zero[h], at_least_zero[h]} <= starts ?
-            turned_flags[h][delta[h]] : kept_flags[h][delta[h]];
+        credit[h] <= starts ? turned_credit[h] : kept_credit[h];
+        {above_one[h], above_zero[h], at_least_zero[h]} <= starts ? turned_flags[h] : kept_flags[h];
         pending_charge[h] <= load && grant_host == HOST_W'(h) && costly[h];
         pending_extra[h] <= charge[h];
       end
