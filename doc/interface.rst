@@ -685,12 +685,11 @@ direction, at least once in every T(h) cycles:
 .. math::
 
    T(h) = \left\lfloor \frac{4096 \left( \left\lceil \frac{(B + 1) W}{q(h)}
-   \right\rceil + \sum_{i \ne h} q(i) + 2 \right) + 4095 + s}{4096 - s} \right\rfloor
+   \right\rceil + \sum_{i \ne h} q(i) + 1 \right) + 4095 + s}{4096 - s} \right\rfloor
 
 The first term is the longest time a host at the floor of its counter needs to
 climb to W, the second the longest turn of the other hosts of the upper tier,
-and the constant covers the cycle in which a charge is registered and the one
-in which the counter is compared. s is the largest effective ``CLASS_SHARE`` in
+and the 1 is the cycle of the grant. s is the largest effective ``CLASS_SHARE`` in
 force during the interval or the 4,096 cycles before it. The bound assumes
 that the memory accepts every cycle, that h waits for no hazard, tracker or
 write data, that the weights and ``RATE_BURST`` stay unchanged, and that no

@@ -9,7 +9,7 @@ module gx_wdrr_props #(
     // transfers that hold grants back are not seen
     parameter bit HOLD_EXCUSES = 1'b1,
     // Cycles of the bound beyond the climb and the other hosts' quanta
-    parameter int unsigned RATE_LAG = 2
+    parameter int unsigned RATE_LAG = 1
 ) (
     input logic clk,
     input logic rst_n,

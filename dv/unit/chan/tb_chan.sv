@@ -15,7 +15,7 @@ module tb;
   localparam int DEPTH = CFG.xq_depth;
   localparam int POOL = CFG.trackers - CFG.table_trackers - CFG.copy_trackers;
   // Constant term of the grant bound T(h) of Channel sharing
-  localparam int RATE_LAG = 2;
+  localparam int RATE_LAG = 1;
   localparam int WINDOW = 4096;
   localparam int PACING_WINDOW = 512;
   localparam int WDB_ENTRIES = 64;

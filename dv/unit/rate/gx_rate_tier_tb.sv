@@ -11,9 +11,8 @@ module gx_rate_tier_tb;
   localparam int HOST_W = 2;
   localparam int AGE_MAX = 2 ** WINDOW_W - 1;
 
-  // Cycles between the last offered cycle a host needs and its entry to the
-  // upper tier, as in the grant bound of Channel sharing
-  localparam int RATE_LAG = 2;
+  // Constant term of the grant bound T(h) of Channel sharing
+  localparam int RATE_LAG = 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
