@@ -689,11 +689,12 @@ direction, at least once in every T(h) cycles:
 
 The first term is the longest time a host at the floor of its counter needs to
 climb to W, the second the longest turn of the other hosts of the upper tier,
-and the 1 is the cycle of the grant. s is the largest effective ``CLASS_SHARE`` in
-force during the interval or the 4,096 cycles before it. The bound assumes
-that the memory accepts every cycle, that h waits for no hazard, tracker or
-write data, that the weights and ``RATE_BURST`` stay unchanged, and that no
-grant of another host costs nothing (a dropped destination half). It does not
+and the 1 is the cycle of the grant. s is the largest effective
+``CLASS_SHARE`` in force during the interval or the 4,096 cycles before it.
+The bound assumes that the memory accepts every cycle, that h waits for no
+hazard, tracker or write data, that the weights, ``RATE_BURST`` and
+``RATE_WINDOW`` stay unchanged, and that no grant of another host costs
+nothing (a dropped destination half). It does not
 cover an interval in which a table read or copy transfer is charged to h, or
 one that starts while the deficit round robin still works off such a charge
 (h's deficit below zero), because each such charge delays h by up to the
