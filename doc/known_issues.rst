@@ -79,8 +79,8 @@ data corruption or hang.
        neither unbounded engine finished in about 10 minutes. That every
        request is eventually answered is not proved. The grant bound of the
        channel arbiter is proved with two hosts, weights below 4, and
-       ``RATE_BURST`` and ``RATE_WINDOW`` below 4 at share 0 and below 2 at
-       shares 512 and 2048. The frame-reuse proof never spills the
+       ``RATE_BURST`` and ``RATE_WINDOW`` below 4 at shares 0 and 2048 and
+       below 2 at share 512. The frame-reuse proof never spills the
        deferred-free queue or a stack to near memory at its size. Yosys's
        ``opt_dff -sat`` crashed now and then on the host-port harness before
        the word-level pass was run ahead of it, and a return of that crash
