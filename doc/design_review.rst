@@ -3,7 +3,8 @@ Design review
 
 The plan of the block was reviewed before design work by reviewers who had no
 part in it and who worked concrete cases through it. A second review of the
-plan added cases R1 to R4. Each row gives the failing case, its severity, the
+plan added cases R1 to R4. The review of the later changes is given in its
+own section. Each row gives the failing case, its severity, the
 fix, and the test or run that covers it. A test named with ``*`` runs on both
 builds. *Open* marks a fix that is not built or a target that is not measured
 yet.
@@ -165,50 +166,17 @@ yet.
      - Every read reserves an entry in its host's read-return buffer before it
        is translated, and the tracker is freed when the data moves there.
      - ``gx_top_review_*``, ``gx_top_flush_*``
-   * - S8
-     - Copies above the default share draw trackers from the host pool. When
-       every host reserves its part of the pool with ``HOST_TRACKER_MIN``, a
-       far source at a share of 2048 needs about 61 read trackers but has only
-       the class's own, so the share alone does not set the copy rate.
-     - Medium
-     - The copy rate is stated as the smaller of the share and the copy
-       trackers a channel holds over its round trip (*Migration* in the
-       interface specification). Copies above the class trackers take pool
-       trackers within the hosts' reservations (*Channel* in the
-       microarchitecture).
-     - ``gx_chan_pool_tb``, ``copy_rate_large``
-   * - S9
-     - Copy buffer parts on two single-port RAMs interleaved by line number.
-       Reads return out of order, so two lines of one RAM can arrive and
-       leave in one cycle. The release point of a line was not stated, and the
-       page time ``64 * 4096 / CLASS_SHARE`` is too short above 2048.
-     - Low
-     - A line arrives in the emptier RAM and leaves from the other, so a
-       write never meets a read. A line is released when it is read into the
-       output stage, at most two lines wait for the port. The page time uses
-       ``min(CLASS_SHARE, 2048)``.
-     - ``migrate_large``, ``migrate_small`` (out-of-order reads, open ports,
-       stalled writes), ``copy_rate_large``
-   * - S11
-     - After a cut of ``CLASS_SHARE`` from 2048 to 512, the window around the
-       cut may hold the old share's transfers and then the new share's, 1,280
-       in all, above the 512 that a check of the programmed share expects.
-     - Low
-     - After a cut the class issues nothing while the trailing window holds as
-       many transfers as the new share. The limiter counts transfers in
-       buckets of 256 cycles, whose sum covers the window.
-     - ``share_limiter``
 
-Guaranteed-rate arbitration
----------------------------
+Changes after the first integration
+-----------------------------------
 
-The specification of the rate counters, the per-host table-read queues and the
-grant bound was reviewed before the arbitration was built. These rows concern
-the arbiters and the class queue. Rows G2 and G6 to G10 belong to the remap
-bank, the host ports, the hot-page tracker and the copy path, and are not
-listed here.
+Three changes followed the first measurements of the integrated block:
+guaranteed-rate host arbitration in the banks and the channels, the remap
+arrays on single-port SRAM macros behind a write queue, and a copy buffer
+sized to the class share. Their plan was reviewed first (rows 15 to 19), and
+then their specification before the RTL was written (rows C1 to C12).
 
-.. list-table:: Review findings on guaranteed-rate arbitration
+.. list-table:: Review findings on the changes
    :header-rows: 1
    :widths: 4 40 8 30 18
 
@@ -217,7 +185,55 @@ listed here.
      - Severity
      - Fix
      - Covered by
-   * - G1
+   * - 15
+     - A victim asking for exactly its share sees random excess over its rate.
+       With a rate counter capped above and unbounded below, a few hundred
+       excess requests push it into the lower tier for good, where it
+       alternates with the aggressor as under plain round robin.
+     - High
+     - The counter is bounded at both ends, and a host also counts as within
+       its rate while its queue at that arbiter has emptied within the last
+       RATE_WINDOW cycles.
+     - ``gx_rate_tier_tb`` (a host at its share under random arrivals),
+       ``gx_top_isolation_large`` (tier residency per victim)
+   * - 16
+     - Copies of the aggressor's pages, its table reads and its write bubbles
+       go ahead of both tiers and are charged to nobody, so the tiers share out
+       only what is left. Victims' misses wait behind the aggressor's table
+       reads in an in-order class queue.
+     - High
+     - Copies are charged to the page's owner on both channels and table reads
+       to the host that missed. A bubble is charged to the host whose operation
+       causes it. The class keeps table reads in one queue per host and picks
+       among them by the two tiers.
+     - ``gx_top_isolation_large``, ``gx_top_table_backlog_*`` (the small build
+       fails, see the known issues)
+   * - 17
+     - A host that ran alone at full rate drives its counter far negative and
+       then waits about as long as it ran once other hosts arrive, longer than
+       three epochs. A weight of 0 does the same.
+     - High
+     - The counter has a floor of minus RATE_BURST times the weight sum, an
+       enabled host has a weight of at least 1, and the grant bound states the
+       floor term.
+     - ``wdrr-share*`` proofs, ``gx_rate_tier_tb``, ``gx_top_alone_then_all_*``
+   * - 18
+     - Lowering the share right after copies filled a higher share puts more
+       class transfers into the window across the change than either share
+       allows.
+     - Medium
+     - A window that contains a change is bounded by the larger share, in the
+       limiter, the testbench's checker and the reference model.
+     - ``share_limiter``, ``gx_top_share_change_*``
+   * - 19
+     - One single-port copy buffer cannot take one line in and give one line
+       out per cycle, so copies reach only a quarter of the share the buffer
+       was sized for.
+     - Medium
+     - The copy buffer is split per source channel, on two single-port RAMs per
+       part.
+     - ``migrate_large``, ``migrate_small``, ``copy_rate_large``
+   * - C1
      - Copies of lines with a held write go ahead of all class traffic. An
        aggressor that writes to every line of its pages while they are demoted
        keeps about 21 held-write copies in flight, fills every class read slot
@@ -229,7 +245,19 @@ listed here.
        held-write copy goes first only within its own host's pick.
      - ``gx_chan_tb`` (assertion ``a_host_tier_first``), *Open* for a
        top-level run of the case
-   * - G3
+   * - C2
+     - The rule that kept two fills of one set out of the read and way-select
+       stages together was dropped. The second fill picks its way in the cycle
+       in which the first updates the replacement bits, evicts the line just
+       filled while it has replays pending, and the replays wait forever.
+     - High
+     - A fill or relock waits while a fill or relock of its set is in cycle 5,
+       6 or 7, and the victim choice also skips ways with replays pending. The
+       bank cycle model checks back-to-back fills with the way being filled
+       counted as pinned.
+     - ``gx_remap_tb`` (fills of one set, replays pinned), rumur bank pipeline
+       model
+   * - C3
      - A class transfer or write bubble that is charged to a host is also
        taken out of the offered cycles, so the charge never raises another
        host's share. Two backlogged hosts of weight 1, one with its page
@@ -239,7 +267,7 @@ listed here.
        host gains in it and the charge takes the place of a grant.
      - ``gx_rate_tier_tb`` for the counters, *Open* for the two-host channel
        case
-   * - G4
+   * - C4
      - The bank arbiters keep the same counters, but T(h) counts only class
        cycles. Their unoffered cycles are not bounded by the class share.
      - Medium
@@ -247,21 +275,84 @@ listed here.
        scanner visits are unoffered at a bank. *Open*: no bound is stated
        for the bank arbiters.
      - *Open*
-   * - G5
+   * - C5
      - If a cancelled grant returns its deficit round robin credit, a host at
        its tracker maximum is granted, cancelled and refunded every cycle, and
        another host waits for the whole round trip of the first host's reads.
      - Medium
      - A cancelled grant keeps its turn. Only its rate charge is returned.
+       A host in debt is granted when no eligible host has credit, so that
+       cancelled grants never leave the channel idle.
      - ``wdrr-share*`` proofs, in which any grant may be refunded
-   * - G11
+   * - C6
+     - A response dropped by a flush never frees its tag, so a request that
+       reuses the tag after the flush is dropped as ``TAG_BUSY``. The tag rule
+       also contradicted itself on the cycle in which a tag is free.
+     - Medium
+     - A tag is outstanding up to, not including, the cycle in which its
+       response is sent or dropped, and every tag of a port is free while its
+       ``flush_done`` is high (*Host ports*).
+     - ``gx_top_tags_*`` (reuse in the cycle of the response). *Open*: no test
+       reuses a tag after a flush.
+   * - C7
+     - The hot-page sketch reads a counter in the cycle in which the same
+       column is written, which the RAM rule forbids and the wrapper asserts.
+     - Medium
+     - The sketch skips the read of a row at the column written in that cycle
+       and takes the forwarded count.
+     - ``tracker_large``, ``tracker_small`` (one page touched every cycle)
+   * - C8
+     - Copies above the default share draw trackers from the host pool. When
+       every host reserves its part of the pool with ``HOST_TRACKER_MIN``, a
+       far source at a share of 2048 needs about 61 read trackers but has only
+       the class's own, so the share alone does not set the copy rate.
+     - Medium
+     - The copy rate is stated as the smaller of the share and the copy
+       trackers a channel holds over its round trip (*Migration* in the
+       interface specification). Copies above the class trackers take pool
+       trackers within the hosts' reservations (*Channel* in the
+       microarchitecture).
+     - ``gx_chan_pool_tb``, ``copy_rate_large``
+   * - C9
+     - Copy buffer parts on two single-port RAMs interleaved by line number.
+       Reads return out of order, so two lines of one RAM can arrive and
+       leave in one cycle. The release point of a line was not stated, and the
+       page time ``64 * 4096 / CLASS_SHARE`` is too short above 2048.
+     - Low
+     - A line arrives in the emptier RAM and leaves from the other, so a
+       write never meets a read. A line is released when it is read into the
+       output stage, at most two lines wait for the port. The page time uses
+       ``min(CLASS_SHARE, 2048)``.
+     - ``migrate_large``, ``migrate_small`` (out-of-order reads, open ports,
+       stalled writes), ``copy_rate_large``
+   * - C10
+     - An accessed-bit change made by the translation stage in the cycle in
+       which a younger operation reads the same set is not forwarded. A fill
+       then writes back its victim without the bit, and the scanner sees a used
+       page as cold.
+     - Medium
+     - When the translation stage writes the accessed bits of a way and set
+       that cycle 5 reads, that way's read is skipped and the bits of the new
+       line are taken.
+     - ``gx_remap_tb`` (fill beside an access), rumur bank pipeline model
+   * - C11a
      - The share s in T(h) is undefined when ``CLASS_SHARE`` changes. A raise
        at the start of an interval lengthens the wait past T(h).
      - Low
      - s is the largest share in force in the interval and the 4,096 cycles
        before it. The limiter's window across a cut is a separate item.
      - Specification only
-   * - G12
+   * - C11b
+     - After a cut of ``CLASS_SHARE`` from 2048 to 512, the window around the
+       cut may hold the old share's transfers and then the new share's, 1,280
+       in all, above the 512 that a check of the programmed share expects.
+     - Low
+     - After a cut the class issues nothing while the trailing window holds as
+       many transfers as the new share. The limiter counts transfers in
+       buckets of 256 cycles, whose sum covers the window.
+     - ``share_limiter``
+
+   * - C12
      - ``RATE_BURST`` and ``RATE_WINDOW`` were not in the register map. A burst
        of 0 caps the counter below W, so a backlogged host facing one that
        empties its queue every 64 cycles is served about once in 64 cycles.
