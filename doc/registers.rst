@@ -637,7 +637,9 @@ page in that range. Give each host a range of its own.
      - Weight in the bank and channel arbiters. 0 counts as 1.
    * - ``HOST_TRACKER_MIN.COUNT``
      - 8:0
-     - Trackers of each channel reserved for the host
+     - Trackers of each channel reserved for the host. The sum over the hosts
+       should not exceed the 224 host trackers of a channel, because a larger
+       sum leaves the shared pool empty for every host and for copies.
    * - ``HOST_TRACKER_MAX.COUNT``
      - 8:0
      - Most trackers of each channel the host may hold. 0 means no limit.

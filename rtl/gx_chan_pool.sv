@@ -350,9 +350,6 @@ module gx_chan_pool
   a_copy_used_matches :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(copy_used) == $countones(copy_owned));
 
-  a_reserve_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) reserve_sum <= POOL_SIZE);
-
   a_free_pool_tracker :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> 32'(free_tracker) < POOL);
 

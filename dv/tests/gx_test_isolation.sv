@@ -37,6 +37,7 @@ module gx_test_isolation;
   localparam int unsigned LOW_SHARE = 256;
   localparam int unsigned SHARE_WINDOW = 4096;
   localparam int unsigned CLASS_ID_FIRST = 224;
+  localparam logic [3:0] CLASS_QOS = 4'd1;
 
   // Copies that meet the table reads at the lower share
   localparam int unsigned COMMANDS_IN_FLIGHT = 8;
@@ -107,6 +108,7 @@ module gx_test_isolation;
   bit event_seen[HOSTS][GX_TAGS][EVENTS];
   int unsigned tracker_host[CHANNELS][CLASS_ID_FIRST];
   int unsigned tracker_tag[CHANNELS][CLASS_ID_FIRST];
+  bit tracker_host_read[CHANNELS][CLASS_ID_FIRST];
   int unsigned stage_bins[2][HOSTS][STAGES][BINS];
   longint unsigned stage_sum[2][HOSTS][STAGES];
   longint unsigned stage_count[2][HOSTS][STAGES];
@@ -122,7 +124,7 @@ module gx_test_isolation;
   function automatic void count_issue(int unsigned channel, int unsigned direction, gx_axi_ax_t ax);
     caddr_t caddr = caddr_t'(ax.addr >> GX_LINE_OFFSET_W);
     longint unsigned key = page_key(channel, caddr);
-    if (ax.id >= CLASS_ID_FIRST) begin
+    if (ax.qos == CLASS_QOS) begin
       if (measuring && direction == 0) class_reads[channel]++;
       if (!class_armed) return;
       class_times[channel][direction].push_back(now);
@@ -279,14 +281,18 @@ module gx_test_isolation;
                        tb.u_dut.u_top.g_chan[channel].u_chan.u_write_select.in_rate[host]);
           end
         end
+        // Tell host reads from copies on pool trackers by their QoS
         if (tb.axi_req[channel].ar_valid === 1'b1 && tb.axi_rsp[channel].ar_ready === 1'b1
-            && tb.axi_req[channel].ar.id < CLASS_ID_FIRST) begin
+            && tb.axi_req[channel].ar.qos != CLASS_QOS) begin
           automatic int unsigned tracker = tb.axi_req[channel].ar.id;
+          tracker_host_read[channel][tracker] = 1'b1;
           stamp(tracker_host[channel][tracker], tracker_tag[channel][tracker], 3);
         end
         if (tb.axi_rsp[channel].r_valid === 1'b1 && tb.axi_req[channel].r_ready === 1'b1
-            && tb.axi_rsp[channel].r.id < CLASS_ID_FIRST) begin
+            && tb.axi_rsp[channel].r.id < CLASS_ID_FIRST
+            && tracker_host_read[channel][tb.axi_rsp[channel].r.id]) begin
           automatic int unsigned tracker = tb.axi_rsp[channel].r.id;
+          tracker_host_read[channel][tracker] = 1'b0;
           stamp(tracker_host[channel][tracker], tracker_tag[channel][tracker], 4);
         end
       end

@@ -135,6 +135,8 @@ module tb_chan_pool;
   logic id_busy[TRACKERS];
   logic id_copy[TRACKERS];
 
+  int unsigned checks;
+
   task automatic fail(string text);
     failures++;
     $display("%0t ERROR %s", $time, text);
@@ -260,6 +262,7 @@ module tb_chan_pool;
     if (rst_n && cpl_valid && cpl_ready[cpl.host]) begin
       int h;
       h = int'(cpl.host);
+      checks++;
       if (cpl.op != GX_OP_READ || cpl.status != GX_STATUS_OKAY || !tag_busy[h][cpl.tag]) begin
         fail($sformatf("unexpected completion host %0d tag %0d", h, cpl.tag));
       end
@@ -270,6 +273,7 @@ module tb_chan_pool;
     if (rst_n && cres_valid) begin
       int source;
       source = int'(cres.source);
+      checks++;
       if (cres.unit != GX_SRC_MIGRATE || cres.status != GX_CRES_OKAY) begin
         fail($sformatf("class response unit %0d status %0d", cres.unit, cres.status));
       end else if (cres.kind == GX_CLS_COPY_READ) begin
@@ -322,6 +326,7 @@ module tb_chan_pool;
 
   task automatic observe_address(logic [GX_AXI_ID_W-1:0] id, caddr_t caddr);
     logic copy;
+    checks++;
     if (id_busy[id]) begin
       fail($sformatf("tracker %0d issued again while in flight", id));
     end
@@ -354,6 +359,7 @@ module tb_chan_pool;
       claimed += (host_used[h] > int'(regs.host[h].tracker_min)) ?
           host_used[h] : int'(regs.host[h].tracker_min);
     end
+    checks++;
     if (claimed > POOL) begin
       fail($sformatf("copies on the pool and host reservations add up to %0d", claimed));
     end
@@ -464,11 +470,10 @@ module tb_chan_pool;
     if (memory_errors != 0) begin
       fail($sformatf("memory model reported %0d protocol errors", memory_errors));
     end
-    $display("%0d errors", failures);
+    $display("%0d passed, %0d failed", (checks > failures) ? checks - failures : 0, failures);
     if (failures != 0) begin
       $fatal(1, "pool copy testbench failed");
     end
-    $display("PASS pool copies");
     $finish;
   end
 
