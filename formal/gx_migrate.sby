@@ -14,7 +14,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_ram_1r1w.sv gx_migrate_slot.sv gx_copy_buffer.sv gx_migrate.sv gx_migrate_formal.sv --top gx_migrate_formal
+read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_ram_1r1w.sv gx_ram_1p.sv gx_migrate_slot.sv gx_copy_buffer.sv gx_migrate.sv gx_migrate_formal.sv --top gx_migrate_formal
 prep -top gx_migrate_formal
 # Replace flip-flops that can hold only one value, word by word first
 memory_map
@@ -31,6 +31,7 @@ opt_clean
 ../rtl/gx_rr_arb.sv
 ../rtl/gx_fifo.sv
 ../rtl/gx_ram_1r1w.sv
+../rtl/gx_ram_1p.sv
 ../rtl/gx_migrate_slot.sv
 ../rtl/gx_copy_buffer.sv
 ../rtl/gx_migrate.sv
