@@ -207,14 +207,16 @@ data corruption or hang.
        as known issues.
    * - Grant gap after a host ran alone
      - Failing test
-     - ``gx_top_alone_then_all_large`` runs host 0 alone on far channel 0 for
-       15,000 cycles and then all eight hosts. Host 4 waits 208 cycles between
-       two AR grants and between two AW grants about 800 cycles after the
-       change, against T(h) of 165 cycles (weights 1, share 512,
-       ``RATE_BURST`` 16). Every other gap on both far channels is at most 152
-       cycles. The channel carries 0.5 AR and 0.5 AW per cycle in that phase,
-       so hosts also wait ahead of the channel arbiter. The test stays in
-       ``dv/tests.list`` marked as a known issue.
+     - ``gx_top_alone_then_all_large`` and ``gx_top_alone_then_all_small`` run
+       one host alone on a far channel and then every host, with the far round
+       trip cut to 8 cycles. The test requires the channel's AR and AW valid
+       in at least 95% of the cycles with every host backlogged, because T(h)
+       holds only for a host that always has an eligible head, and both builds
+       give 50.2 to 50.3% in each direction, so the hosts wait ahead of the
+       channel arbiter and the cause of that limit is not yet known. On the
+       large build one gap of host 1 reached 168 cycles against T(h) of 165
+       (weights 1, share 512, ``RATE_BURST`` 16). Both tests stay in
+       ``dv/tests.list`` marked as known issues.
    * - 256 tags outstanding
      - Failing test
      - *Host ports* lets a host have all 256 tags outstanding, whatever its mix
