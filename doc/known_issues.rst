@@ -11,22 +11,6 @@ data corruption or hang.
    * - Item
      - Kind
      - Reason
-   * - Copy rate above the default share
-     - Failing test, not yet measured
-     - Copies above the 16 class copy trackers now take shared pool trackers,
-       and ``gx_chan_pool_tb`` shows 80 copies in flight on one channel (16
-       class and 64 pool trackers). Before that change ``copy_rate_large``
-       measured 514.6 cycles per page at the default share (512 allowed) and
-       503.7 at 2048 (128 allowed). With the change, its run at 2048 has not
-       finished yet, so the new figure is not known. That run also reported
-       a read of a remap store RAM word in the cycle of its write
-       (``a_no_read_of_write`` of ``gx_ram_1r1w``), which is not yet
-       explained. The test stays in ``dv/tests.list`` marked as a known
-       issue.
-   * - Class share checker and pool trackers
-     - Verification gap
-     - The top-level class share checker counts class transfers by their IDs
-       (224 to 255), so it does not count copies on pool trackers.
    * - Victim latency under an aggressor, short window
      - Failing test
      - With the rate tiers, the measurement of ``make perf``
@@ -236,28 +220,24 @@ data corruption or hang.
    * - Copy rate against the class share
      - Missed target, failing test
      - By *Migration* a far channel copies min(s / 4096, T / R) lines per
-       cycle, where T is the 16 copy trackers and the 224 host trackers that
-       no ``HOST_TRACKER_MIN`` reserves, and R the far round trip of 126
-       cycles. The share is the smaller term, so a page should take 512 cycles
-       at share 512 and 128 at 2048. ``gx_top_slots16_large`` pins 24 pages
-       with eight commands in flight, the most the completion queue allows,
-       and counts the copy reads on each far channel while all eight are in
-       flight. In its earlier form, over the whole run, a far channel moved a
-       page every 564 and 568 cycles at share 512 and every 546 and 547 at
-       2048, so the rate does not follow the share. In its present form, at
-       share 512, the far channels moved a page every 523 and 531 cycles with
-       all eight commands in flight; the run at 2048 and the small build were
-       not finished. The copies stay within the
-       16 copy trackers, which at the far round trip give 126 / 16 * 64 = 504
-       cycles a page. On the small build, with one far
-       channel, a page takes 1,104 cycles at share 512 and 1,102 at 2048.
-       Sixteen migrations at once, one of them aborted by a copy error, work on
-       the large build. On the small build, where all 16 pages lie on the one
-       far channel, at most 8 pages have copy reads outstanding at once: the
-       eight pins copy only after the eight promotions, whose line 63 is held
-       6,000 cycles, have finished, so ``migration.all_slots_busy`` is not hit
-       there. ``gx_top_slots16_large`` and ``gx_top_slots16_small`` stay in
-       ``dv/tests.list`` marked as known issues.
+       cycle, where T is the 16 copy trackers and the shared trackers that no
+       ``HOST_TRACKER_MIN`` reserves, and R the far round trip. The share is
+       the smaller term in these tests, so a page should take 512 cycles at
+       share 512 and 128 at 2048. After two changes (a copy buffer per source
+       channel, then copies on shared pool trackers) ``copy_rate_large``
+       measures 514.6 cycles a page at 512 and 167.9 at 2048, where it
+       measured 514.6 and 503.7 before the pool trackers.
+       ``gx_top_slots16_large``, counting while eight commands are in flight,
+       measures 522 to 535 cycles a page at 512 and 175 to 178 at 2048 on the
+       far channels, and ``gx_top_slots16_small`` 516 and 141 on its one far
+       channel (1,100 at both shares before). Each test asserts the share's
+       figure to within one read, so all three fail by 1 to 5% at 512 and by
+       10 to 39% at 2048, and stay in ``dv/tests.list`` marked as known
+       issues. Where the rest of the time at 2048 goes (copy issue after the
+       limiter, buffer release, write trackers on the near channel) is not
+       measured. Sixteen migrations at once, one of them aborted by a copy
+       error, work on both builds, and ``migration.all_slots_busy`` is hit on
+       both.
    * - Victim miss behind an aggressor's table reads
      - Failing test
      - ``gx_top_table_backlog_small`` has host 1 miss on every read, so that
