@@ -204,7 +204,7 @@ expects it to swap.
    * - At most 12 cycles from host request to AR or AW on a remap-cache hit,
        at most 4 from R beat to host response
      - Latency monitors, armed by ``gx_test_latency``
-   * - Class transfers (IDs 224 to 255) of one channel and direction in any
+   * - Class transfers (``qos`` 1) of one channel and direction in any
        4,096 cycles at most ``CLASS_SHARE`` (2048 above that), and a window
        that contains a change of the share at most the larger share
      - Class share checker, in every top-level test on the block, with the
@@ -508,8 +508,7 @@ Performance tests
 ~~~~~~~~~~~~~~~~~
 
 Both tests measure at the ports of the block. A class transfer is an AR or AW
-whose ID is one of the top 32 tracker IDs of its channel (224 to 255), and
-every other AR or AW is a host access.
+with ``qos`` 1, and every other AR or AW is a host access.
 
 ``isolation`` makes host 0 the aggressor, with a pool range and one extent of
 2^20 pages, eight times the remap cache in table lines. Each of the seven
@@ -574,7 +573,7 @@ which shows that every request hit.
 Arbitration tests
 ~~~~~~~~~~~~~~~~~
 
-The three tests count AR and AW handshakes of host IDs (below 224) and find
+The three tests count AR and AW handshakes of host transfers (``qos`` 0) and find
 the host of each from its address, since every page of the test has a known
 frame.
 
