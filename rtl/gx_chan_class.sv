@@ -92,6 +92,9 @@ module gx_chan_class
   localparam int unsigned POOL = CFG.trackers - CLASS;
   localparam int unsigned CLASS_W = gx_log2(CLASS);
   localparam int unsigned BORROW_W = gx_log2(POOL);
+  localparam int unsigned BORROW_GROUP = 16;
+  localparam int unsigned BORROW_GROUP_W = 4;
+  localparam int unsigned BORROW_GROUPS = (POOL + BORROW_GROUP - 1) / BORROW_GROUP;
   localparam int unsigned SOURCE_W = GX_SOURCE_W - 2;
   localparam int unsigned SLOT_INDEX_W = gx_log2(CFG.slots);
   localparam int unsigned STARVE_W = 4;
@@ -236,6 +239,10 @@ module gx_chan_class
   logic send_drop;
   logic borrow_b_any;
   logic [BORROW_W-1:0] borrow_b_pick;
+  logic [POOL-1:0] borrow_b_left;
+  logic [BORROW_GROUPS-1:0] borrow_group_any;
+  logic [BORROW_GROUPS-1:0][BORROW_GROUP_W-1:0] borrow_group_pick;
+  logic [BORROW_W-1:0] borrow_b_next;
   logic send_borrow_b;
 
   if (TABLE < 1 || COPY < 1) begin : g_class_check
@@ -558,17 +565,44 @@ module gx_chan_class
     end
   end
 
+  // Pick the next borrowed write response a cycle ahead
+  // A priority search over every pool tracker and the response fields behind
+  // it do not fit one cycle, so the pick is registered. The response being
+  // sent is left out of the search, and one found this cycle waits a cycle.
   always_comb begin
-    borrow_b_pick = '0;
-    for (int t = POOL - 1; t >= 0; t--) begin
-      if (borrow_b_done[t]) begin
-        borrow_b_pick = BORROW_W'(t);
+    borrow_b_left = borrow_b_done;
+    if (send_borrow_b) begin
+      borrow_b_left[borrow_b_pick] = 1'b0;
+    end
+    for (int g = 0; g < BORROW_GROUPS; g++) begin
+      borrow_group_any[g]  = 1'b0;
+      borrow_group_pick[g] = '0;
+      for (int i = BORROW_GROUP - 1; i >= 0; i--) begin
+        if (g * BORROW_GROUP + i < POOL && borrow_b_left[g*BORROW_GROUP+i]) begin
+          borrow_group_any[g]  = 1'b1;
+          borrow_group_pick[g] = BORROW_GROUP_W'(i);
+        end
+      end
+    end
+    borrow_b_next = '0;
+    for (int g = BORROW_GROUPS - 1; g >= 0; g--) begin
+      if (borrow_group_any[g]) begin
+        borrow_b_next = BORROW_W'(g * BORROW_GROUP + int'(borrow_group_pick[g]));
       end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      borrow_b_any  <= 1'b0;
+      borrow_b_pick <= '0;
+    end else begin
+      borrow_b_any  <= (borrow_b_left != '0);
+      borrow_b_pick <= borrow_b_next;
+    end
+  end
+
   assign b_any = (b_done != '0);
-  assign borrow_b_any = (borrow_b_done != '0);
   assign send_r = r_valid;
   assign send_b = !send_r && b_any;
   assign send_borrow_b = !send_r && !b_any && borrow_b_any;
@@ -748,6 +782,9 @@ module gx_chan_class
   end
 
 `ifndef SYNTHESIS
+  a_borrow_pick_done :
+  assert property (@(posedge clk) disable iff (!rst_n) borrow_b_any |-> borrow_b_done[borrow_b_pick]);
+
   a_token_room :
   assert property (@(posedge clk) disable iff (!rst_n) token_push |-> token_ready);
 

@@ -67,7 +67,9 @@ module gx_hot_table
 
   // Order of the entries
   // The entries are kept sorted in a shift list, so the smallest estimate is
-  // always at place 0 and no search for it is needed.
+  // always at place 0 and no search for it is needed. The list and the entry
+  // pages stay in flops, because every sample compares all 64 pages and moves
+  // places of the list in one cycle.
   place_t [ENTRIES-1:0] order;
   place_t [ENTRIES-1:0] order_next;
 
