@@ -82,9 +82,8 @@ data corruption or hang.
    * - Size of the large build
      - Observation
      - 2.51 million cells, 0.62 million registers and 642,000 um2, of which
-       280,000 um2 are 768 macros (392 single-port SRAMs and 376 register
-       files), by ``make synth`` on the integrated design before the last
-       channel fix. By the rough count that synthesis prints while it runs,
+       280,000 um2 are 768 macros, by ``make synth`` on the integrated design
+       before the last channel fix. By the rough count that synthesis prints while it runs,
        the reads of the per-host egress queues make almost half of the gates.
        The hot candidate tables and the accessed-bit arrays in flops are the
        other large parts.
