@@ -947,10 +947,10 @@ self-tests also pass on Verilator, on both builds.
    * - ``isolation``
      - fail
      - not run
-     - Victims get 94.2 to 97.6% of their demand, but their mean read latency
-       rises 20.7 to 26.9% (target 15%). Over 200,000 cycles the figures are
-       95.5 to 97.1% and 22.2 to 25.0%. The near-channel reads and the class
-       share are met.
+     - With the rate tiers, victims' mean read latency rises 10.4 to 15.1%
+       over the 20,000 cycles of the test (target 15%, one victim above).
+       Over 200,000 cycles (``make perf``) it rises 9.0 to 12.8% and every
+       victim gets 96.4% of its demand or more.
    * - ``throughput``
      - pass
      - not run
@@ -981,9 +981,10 @@ self-tests also pass on Verilator, on both builds.
        every cycle, not yet run at 26%
    * - ``alone_then_all``
      - fail
-     - pass
-     - Longest gap 208 cycles against T(h) of 165 on the large build, 30
-       against 42 on the small one
+     - fail
+     - The channel's AR and AW are valid in only 50.2 to 50.3% of the cycles
+       with every host backlogged, where the test needs 95%. Longest gap 168
+       cycles against T(h) of 165 on the large build
    * - ``table_backlog``
      - pass
      - fail
