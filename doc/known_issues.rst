@@ -96,8 +96,8 @@ data corruption or hang.
        (depth 18), and no extra response with four tags (depth 12). A longer
        wait or more tags give a longer response bound that is not proved. The
        grant bound of the channel arbiter is proved with two hosts, weights
-       below 4, and ``RATE_BURST`` and ``RATE_WINDOW`` below 4 at shares 0 and
-       2048 and below 2 at share 512. The frame-reuse proof never spills the
+       below 4, and ``RATE_BURST`` and ``RATE_WINDOW`` below 4 at share 0 and
+       below 2 at shares 512 and 2048. The frame-reuse proof never spills the
        deferred-free queue or a stack to near memory at its size. Yosys's
        ``opt_dff -sat`` crashed now and then on the host-port harness before
        the word-level pass was run ahead of it, and a return of that crash
