@@ -61,32 +61,23 @@ data corruption or hang.
        about 70,000 cycles, about 1,100 cycles a page. No target binds this
        figure directly, but the Zipf target needs faster copies.
    * - Clock of the large build
-     - Missed target
-     - ``make synth`` misses the 2.5 ns clock at the slow corner by 219 ps by
-       the synthesis estimate of the layout on the integrated design. The
-       latest path ran from the done flags of the pool trackers that copies
-       borrow, through a priority search over all 224 of them, to the class
-       response register of a channel. That pick is now registered and
-       searched in two levels, which passes the channel and top-level tests,
-       but the build has not been synthesized again since. Before the copies
-       on pool trackers were added, the design with the remap RAMs on
-       single-port macros behind a write queue, the RAM wrappers without
-       registers of the RAM's width, and the rate tiers met the clock with
-       50 ps to spare, with its latest paths from a host's ingress queue to
-       its decoder (50 ps) and from the control registers to the fault queues
-       of the walkers (59 ps). The build missed by 293 ps while the bank
-       arbitration drove the RAM address and every macro RAM wrapper
-       registered a delayed write, a kept write and its output at the RAM's
-       width. Nothing is placed or routed, hold is not timed, and ``make pnr``
-       is not built.
+     - Limitation
+     - ``make synth`` meets the 2.5 ns clock at the slow corner with 32 ps to
+       spare by the synthesis estimate of the layout. The latest path runs
+       from a host's ingress queue to the page stage of its decoder. The
+       build missed by 293 ps while the bank arbitration drove the RAM address
+       and every macro RAM wrapper registered a delayed write, a kept write and
+       its output at the RAM's width, and by 219 ps while a channel searched
+       its 224 pool trackers for a copy's write response in the cycle of the
+       response. Nothing is placed or routed, hold is not timed, and
+       ``make pnr`` is not built.
    * - Size of the large build
      - Observation
-     - 2.51 million cells, 0.62 million registers and 642,000 um2, of which
-       280,000 um2 are 768 macros, by ``make synth`` on the integrated design
-       before the last channel fix. By the rough count that synthesis prints while it runs,
-       the reads of the per-host egress queues make almost half of the gates.
-       The hot candidate tables and the accessed-bit arrays in flops are the
-       other large parts.
+     - 2.53 million cells, 0.62 million registers and 642,000 um2, of which
+       280,000 um2 are 768 macros, by ``make synth``. By the rough count that
+       synthesis prints while it runs, the reads of the per-host egress
+       queues make almost half of the gates. The hot candidate tables and the
+       accessed-bit arrays in flops are the other large parts.
    * - Gaps of the formal proofs
      - Limitation
      - The read after a commit (migration engine) is proved only to depth 24,
