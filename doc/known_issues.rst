@@ -11,27 +11,25 @@ data corruption or hang.
    * - Item
      - Kind
      - Reason
-   * - Victim latency under an aggressor, short window
-     - Failing test
-     - With the rate tiers, the measurement of ``make perf``
-       (``gx_top_isolation_full_large``, 200,000 cycles after warm-up) puts
-       every victim's mean read latency 9.0 to 12.8% above its run without
-       the aggressor, against a target of at most 15%, and every victim at
-       96.4% of its demand or more, so the target is met there. Without the
-       tiers the same test measured 21 to 27%. ``gx_top_isolation_large``
-       measures the same case over 20,000 cycles, where victim 1 is 15.1%
-       above and the others 10.4 to 13.2%. The burst and window settings that
-       were tried over 20,000 cycles (16 and 64, 63 and 16, 63 and 0) gave
-       means of 10 to 13% with one victim above 15% each time. Per stage in
-       the 200,000-cycle run, with the aggressor against without it: request
-       to bank grant 13.6 to 17.5 against 6.5 to 7.7 cycles, bank grant to
-       translated queue 4.0 in both, translated queue to AR 7.4 to 8.5
-       against 5.2 to 6.0, AR to R 84.2 to 84.7 against 84.1, and R to
-       response 4.8 to 4.9 in both. The remap banks remain the largest part.
-       The aggressor is charged about its share there (fills count twice), so
-       it is within its rate in 32 to 40% of the cycles it waits and then
-       shares the bank with the victims by weight. The test stays in
-       ``dv/tests.list`` marked as a known issue.
+   * - Victim latency under an aggressor
+     - Missed target, failing test
+     - On the integrated design ``gx_top_isolation_large`` (20,000 cycles)
+       puts every victim's mean read latency 17.1 to 21.5% above its run
+       without the aggressor, against at most 15%, while every victim gets
+       95.1 to 96.7% of its demand. The wait from request to bank grant rose
+       from about 8 to 28 to 32 cycles, so the remap banks are the bottleneck:
+       every fill of the aggressor now also costs its bank a write bubble, and
+       a fill waits while another fill of its set is in the pipeline. With the
+       rate tiers alone, before the single-port remap bank was merged, the
+       ``make perf`` run (``gx_top_isolation_full_large``, 200,000 cycles after
+       warm-up) measured 9.0 to 12.8% and the 20,000-cycle test 10.4 to 15.1%,
+       against 21 to 27% without the tiers. The 200,000-cycle run has not been
+       repeated on the integrated design. Per stage in that earlier run, with
+       the aggressor against without it: request to bank grant 13.6 to 17.5
+       against 6.5 to 7.7 cycles, bank grant to translated queue 4.0 in both,
+       translated queue to AR 7.4 to 8.5 against 5.2 to 6.0, AR to R 84.2 to
+       84.7 against 84.1, and R to response 4.8 to 4.9 in both. The test stays
+       in ``dv/tests.list`` marked as a known issue.
    * - Zipf target
      - Missed target, failing test
      - After eight epochs, ``gx_top_zipf_large`` serves 76.6% of reads from

@@ -947,10 +947,10 @@ self-tests also pass on Verilator, on both builds.
    * - ``isolation``
      - fail
      - not run
-     - With the rate tiers, victims' mean read latency rises 10.4 to 15.1%
-       over the 20,000 cycles of the test (target 15%, one victim above).
-       Over 200,000 cycles (``make perf``) it rises 9.0 to 12.8% and every
-       victim gets 96.4% of its demand or more.
+     - Victims' mean read latency rises 17.1 to 21.5% over the 20,000 cycles
+       of the test (target 15%) and every victim gets 95.1% of its demand or
+       more. Before the single-port remap bank was merged, the rate tiers gave
+       10.4 to 15.1% here and 9.0 to 12.8% over 200,000 cycles.
    * - ``throughput``
      - pass
      - not run
