@@ -939,7 +939,7 @@ self-tests also pass on Verilator, on both builds.
    * - ``latency``
      - pass
      - pass
-     - Worst hit path 12 cycles, worst response path 4 cycles
+     - Worst hit path 11 cycles, worst response path 4 cycles
    * - ``corners``, ``tiering``
      - pass
      - pass
