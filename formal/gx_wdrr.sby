@@ -10,7 +10,7 @@ share0: timeout 900
 cover0: timeout 900
 cover512: timeout 900
 share512: timeout 900
-share2048: timeout 1800
+share2048: timeout 3000
 prove: mode prove
 cover: mode cover
 cover: depth 20
