@@ -30,29 +30,23 @@ data corruption or hang.
        translated queue to AR 7.4 to 8.5 against 5.2 to 6.0, AR to R 84.2 to
        84.7 against 84.1, and R to response 4.8 to 4.9 in both. The test stays
        in ``dv/tests.list`` marked as a known issue.
-   * - Zipf target
-     - Missed target, failing test
-     - After eight epochs, ``gx_top_zipf_large`` serves 76.6% of reads from
-       near at its reduced size (two hosts of 1,024 pages, epochs of 2^14
-       cycles), against a target of 85%. At full size, one host of 65,536
-       pages on the large build is served 73.8% (``make perf``,
-       ``gx_top_zipf_full_one_large``), and two hosts on the small build
-       58.7% (``gx_top_zipf_full_small``). Most of the loss is the number of
-       pages moved. The flight table is full for 94% to 99% of every epoch,
-       so promotions wait for copies to end. At the reduced size each host
-       gains about 30 near pages per epoch and holds 220 after eight epochs,
-       which would serve 79% if they were the hottest, while 344 pages are
-       needed for 85%. The first epoch promotes almost nothing, because no
-       histogram exists until it ends. The choice of pages costs 1.4 to 1.8
-       points at the reduced size (77.1% and 77.7% for the pages held, 78.9%
-       and 79.1% for the hottest pages of the same number) and 6.1 points at
-       full size (73.9% and 80.0% with 7,048 pages). There a page of rank
-       12,000 is sampled about once in eight epochs, so the sketch of a
-       single epoch cannot rank it. Before the kept candidate and the turns
-       of the hosts, the reduced run served 70.9%, its hosts held 303 and 121
-       pages, and the choice cost 4.0 and 5.9 points. The eight-host full
-       size has not been run. The test stays in ``dv/tests.list`` marked as
-       a known issue.
+   * - Zipf target at full size
+     - Missed target
+     - At full size, measured before the copies were moved onto pool
+       trackers, one host of 65,536 pages on the large build was served 73.8%
+       from near after eight epochs (``make perf``,
+       ``gx_top_zipf_full_one_large``), and two hosts on the small build 58.7%
+       (``gx_top_zipf_full_small``), against a target of 85%. Neither run has
+       been repeated on the integrated design, whose faster copies brought the
+       reduced test ``gx_top_zipf_large`` (two hosts of 1,024 pages, epochs of
+       2^14 cycles) from 76.6% to 88.7%. Before the copy change most of the
+       loss was the number of pages moved: the flight table was full for 94%
+       to 99% of every epoch, so promotions waited for copies to end. The
+       first epoch promotes almost nothing, because no histogram exists until
+       it ends. The choice of pages cost 6.1 points at full size (73.9% and
+       80.0% with 7,048 pages), because a page of rank 12,000 is sampled
+       about once in eight epochs and the sketch of a single epoch cannot
+       rank it. The eight-host full size has not been run.
    * - Copy rate
      - Observation
      - In ``gx_top_commands_large``, 64 pins with eight commands queued took

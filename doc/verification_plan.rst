@@ -956,9 +956,9 @@ self-tests also pass on Verilator, on both builds.
      - not run
      - 4.00 translations per cycle, 1.00 on each bank
    * - ``zipf``
-     - fail
+     - pass
      - not run in ``make test``
-     - 76.6% of reads served from near after eight epochs at the reduced
+     - 88.7% of reads served from near after eight epochs at the reduced
        size, target 85%
    * - ``share_change``
      - pass
