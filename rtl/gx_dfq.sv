@@ -97,10 +97,6 @@ module gx_dfq
   logic [LINE_W-1:0] read_line;
   logic [LINE_W-1:0] memory_lines;
   logic [LINE_W-1:0] ring_used;
-  logic [LINE_W-1:0] ring_used_landed;
-  logic [LINE_W-1:0] ring_used_spilled;
-  logic [LINE_W-1:0] memory_lines_up;
-  logic [LINE_W-1:0] memory_lines_down;
   logic [PENDING_W-1:0] fills_pending;
 
   dfq_entry_t push_entry;
@@ -199,14 +195,6 @@ module gx_dfq
       end
     end
   end
-
-  // Add ahead of the spill and fill decisions
-  // Both counts step by one on the late spill and fill fires, so the sums are
-  // formed beside them and the fires only pick one.
-  assign memory_lines_up = memory_lines + LINE_W'(1);
-  assign memory_lines_down = memory_lines - LINE_W'(1);
-  assign ring_used_landed = ring_used - LINE_W'(lands);
-  assign ring_used_spilled = ring_used_landed + LINE_W'(1);
 
   // Pop the head, dropping bubbles on the way
   assign head_now = head_entry[head_read];
@@ -329,12 +317,8 @@ module gx_dfq
       if (fill_fire) begin
         read_line <= (read_line + LINE_W'(1) == ring_lines) ? '0 : read_line + LINE_W'(1);
       end
-      if (spill_fire && !fill_fire) begin
-        memory_lines <= memory_lines_up;
-      end else if (fill_fire && !spill_fire) begin
-        memory_lines <= memory_lines_down;
-      end
-      ring_used <= spill_fire ? ring_used_spilled : ring_used_landed;
+      memory_lines <= memory_lines + LINE_W'(spill_fire) - LINE_W'(fill_fire);
+      ring_used <= ring_used + LINE_W'(spill_fire) - LINE_W'(lands);
       fills_pending <= fills_pending + PENDING_W'(fill_fire) - lands;
 
       count <= count + GX_COUNT_W'(push_write) - GX_COUNT_W'(head_valid && head_pop) -
