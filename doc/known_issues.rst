@@ -61,8 +61,12 @@ data corruption or hang.
        and every macro RAM wrapper registered a delayed write, a kept write and
        its output at the RAM's width, and by 219 ps while a channel searched
        its 224 pool trackers for a copy's write response in the cycle of the
-       response. Nothing is placed or routed, hold is not timed, and
-       ``make pnr`` is not built.
+       response. That run formed the deferred-free queue's line counts a
+       cycle ahead of its spill and fill decisions, a change that had removed
+       a 4 ps miss on an earlier build. The change kept ``epoch-prove`` from
+       finishing in 15 minutes where it had taken 3, so it was taken back, and
+       the build has not been synthesized since. Nothing is placed or routed,
+       hold is not timed, and ``make pnr`` is not built.
    * - Size of the large build
      - Observation
      - 2.53 million cells, 0.62 million registers and 642,000 um2, of which
