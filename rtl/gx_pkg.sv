@@ -162,6 +162,43 @@ package gx_pkg;
       cold_candidates: 16
   };
 
+  // Reduced build for the layout flow: every unit and every pipeline of the
+  // large build, at small depths and one channel per tier
+  localparam gx_cfg_t GX_CFG_LAYOUT = '{
+      hosts: 2,
+      near_chans: 1,
+      far_chans: 1,
+      banks: 4,
+      sets: 16,
+      ways: 4,
+      mshrs: 4,
+      writebacks: 2,
+      slots: 4,
+      trackers: 32,
+      table_trackers: 4,
+      copy_trackers: 4,
+      extents: 2,
+      candidates: 8,
+      ingress_depth: 4,
+      wdb_entries: 8,
+      rsp_entries: 16,
+      bank_queue_depth: 4,
+      xq_depth: 4,
+      class_depth: 2,
+      copy_buffers: 4,
+      copy_lines_near: 4,
+      copy_lines_far: 8,
+      write_queue_depth: 4,
+      stack_top: 8,
+      dfq_top: 4,
+      pin_entries: 8,
+      cmd_depth: 2,
+      fault_depth: 4,
+      sketch_rows: 2,
+      sketch_cols: 64,
+      cold_candidates: 4
+  };
+
   // The pool size and frame counts of the proof build (8 pages, 4 near
   // frames) are register values that the proof harness constrains.
   localparam gx_cfg_t GX_CFG_FORMAL = '{
