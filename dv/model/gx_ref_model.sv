@@ -793,12 +793,18 @@ package gx_ref_pkg;
       int unsigned tied = 0;
       far_samples++;
 
-      // Count the page in every row and take the smallest counter
+      // Raise only the page's smallest counters (conservative update)
       for (int row = 0; row < SKETCH_ROWS; row++) begin
         int unsigned column = sketch_column(page, row);
-        if (sketch[channel][row][column] < SKETCH_MAX) sketch[channel][row][column]++;
         if (sketch[channel][row][column] < estimate) estimate = sketch[channel][row][column];
       end
+      for (int row = 0; row < SKETCH_ROWS; row++) begin
+        int unsigned column = sketch_column(page, row);
+        if (sketch[channel][row][column] == estimate && estimate < SKETCH_MAX) begin
+          sketch[channel][row][column]++;
+        end
+      end
+      if (estimate < SKETCH_MAX) estimate++;
 
       // Count the sample in the bin whose power of two it reached
       for (int bin = 0; bin < GX_HIST_BINS; bin++) begin
