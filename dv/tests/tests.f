@@ -18,6 +18,7 @@ dv/tests/gx_test_isolation.sv
 dv/tests/gx_test_throughput.sv
 dv/tests/gx_test_tags.sv
 dv/tests/gx_test_flush_tags.sv
+dv/tests/gx_test_sketch.sv
 dv/tests/gx_test_weights.sv
 dv/tests/gx_test_alone_then_all.sv
 dv/tests/gx_test_table_backlog.sv
