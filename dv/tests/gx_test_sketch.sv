@@ -259,12 +259,15 @@ module gx_test_sketch;
     env.reg_write(SAMPLE_LOG2, 0);
     env.reg_write(POLICY_CTRL, 32'h1 << POLICY_PROMOTE);
 
-    // Warm the table lines in a short epoch, then count in a long one that starts at threshold 0
+    // Warm the table lines, then count in a long epoch that starts at threshold 0
     for (int index = 0; index < MIDDLE_VALUES; index++)
       host_ctl[HOST].read(host_line(HOST, index * 1024, 0));
     env.wait_idle(20_000, "table warm-up");
     env.reg_write(EPOCH_PERIOD_LOG2, SAMPLE_EPOCH_LOG2);
     wait_advances(1);
+
+    // The threshold is set about 30 cycles after the advance
+    env.cycles(64);
     env.reg_read(host_threshold(HOST), data);
     void'(expect_true(data == 0, $sformatf("threshold %0d after the warm-up epoch", data)));
 
