@@ -48,11 +48,12 @@ module gx_test_flush_tags;
   end
 
   function automatic host_item_t with_tag(gx_op_e op, hline_t line_addr, int unsigned tag,
-                                        drop_kind_e drop = DROP_NONE);
+                                          drop_kind_e drop = DROP_NONE);
     host_item_t item;
     item.op = op;
     item.line_addr = line_addr;
-    item.strb = (op == GX_OP_WRITE) ? (($urandom_range(2) == 0) ? random_partial_strobe() : '1) : '0;
+    item.strb = (op == GX_OP_WRITE) ? (($urandom_range(2) == 0) ? random_partial_strobe() : '1) :
+        '0;
     item.data = (op == GX_OP_WRITE) ? random_line() : '0;
     item.tag_given = 1'b1;
     item.tag = GX_TAG_W'(tag);
@@ -91,7 +92,7 @@ module gx_test_flush_tags;
   // Flush, release at once or later, and send the same tags again at the first credits
   task automatic flush_host(int unsigned host, bit release_at_once);
     int unsigned waited = 0;
-    host_item_t drop;
+    host_item_t  drop;
     host_ctl[host].flush = 1'b1;
     drop = with_tag(GX_OP_WRITE, host_line(host, OTHER_PAGE, 9), dropped_tag[host], DROP_FLUSHING);
     host_ctl[host].push(drop);
@@ -99,18 +100,25 @@ module gx_test_flush_tags;
       env.cycles(1);
       waited++;
     end
-    if (!expect_true(tb.flush_done[host] === 1'b1, $sformatf(
-                     "host %0d: flush_done not raised in 20000 cycles", host))) begin
+    if (!expect_true(
+            tb.flush_done[host] === 1'b1,
+            $sformatf(
+                "host %0d: flush_done not raised in 20000 cycles", host)
+        )) begin
       return;
     end
     done_cycle[host] = cycle;
     note($sformatf("host %0d: flush_done after %0d cycles", host, waited));
+    model.check_data_placement($sformatf("host %0d at flush_done", host), host);
 
     // Queue the reuses before the release, so that they leave with the first credits
     queue_reuses(host);
     if (!release_at_once) env.cycles(LATE_RELEASE);
-    void'(expect_true(host_ctl[host].drops.size() == 0, $sformatf(
-                      "host %0d: request during flush never sent", host)));
+    void'(expect_true(
+        host_ctl[host].drops.size() == 0,
+        $sformatf(
+            "host %0d: request during flush never sent", host)
+    ));
     sent_at_release[host] = host_ctl[host].sent;
     received_at_release[host] = host_ctl[host].received;
     first_send_cycle[host] = 0;
@@ -142,8 +150,9 @@ module gx_test_flush_tags;
     for (int candidate = 0; candidate < GX_TAGS && tag < 0; candidate++) begin
       if (host_ctl[host].tag_busy[candidate]) tag = candidate;
     end
-    if (!expect_true(tag >= 0, $sformatf(
-                     "host %0d: no tag outstanding after the reuses went out", host))) begin
+    if (!expect_true(
+            tag >= 0, $sformatf("host %0d: no tag outstanding after the reuses went out", host)
+        )) begin
       return;
     end
     request.op = GX_OP_READ;
@@ -151,8 +160,11 @@ module gx_test_flush_tags;
     request.line_addr = host_line(host, FAST_PAGE, 40);
     host_ctl[host].reuse_on_response(request);
     while (host_ctl[host].reused == reused && cycle - start < 10_000) env.cycles(1);
-    void'(expect_true(host_ctl[host].reused == reused + 1, $sformatf(
-                      "host %0d: tag %0d not reused in the cycle of its response", host, tag)));
+    void'(expect_true(
+        host_ctl[host].reused == reused + 1,
+        $sformatf(
+            "host %0d: tag %0d not reused in the cycle of its response", host, tag)
+    ));
     reuse_count[host]++;
   endtask
 
@@ -160,16 +172,30 @@ module gx_test_flush_tags;
   task automatic check_responses(int unsigned host);
     longint unsigned sent = host_ctl[host].sent - sent_at_release[host];
     longint unsigned received = host_ctl[host].received - received_at_release[host];
-    void'(expect_true(sent == reuse_count[host], $sformatf(
-                      "host %0d: %0d requests sent after the release, %0d planned", host, sent,
-                      reuse_count[host])));
-    void'(expect_true(received == sent, $sformatf(
-                      "host %0d: %0d responses after the release for %0d requests", host,
-                      received, sent)));
-    void'(expect_true(first_send_cycle[host] > done_cycle[host], $sformatf(
-                      "host %0d: nothing sent after the release", host)));
-    note($sformatf("host %0d: first reuse %0d cycles after flush_done, %0d responses", host,
-                   first_send_cycle[host] - done_cycle[host], received));
+    void'(expect_true(
+        sent == reuse_count[host],
+        $sformatf(
+            "host %0d: %0d requests sent after the release, %0d planned",
+            host,
+            sent,
+            reuse_count[host])
+    ));
+    void'(expect_true(
+        received == sent,
+        $sformatf(
+            "host %0d: %0d responses after the release for %0d requests", host, received, sent)
+    ));
+    void'(expect_true(
+        first_send_cycle[host] > done_cycle[host],
+        $sformatf(
+            "host %0d: nothing sent after the release", host)
+    ));
+    note($sformatf(
+         "host %0d: first reuse %0d cycles after flush_done, %0d responses",
+         host,
+         first_send_cycle[host] - done_cycle[host],
+         received
+         ));
   endtask
 
   // One FLUSHING fault per flushed host and nothing else, TAG_BUSY above all
@@ -179,9 +205,13 @@ module gx_test_flush_tags;
     void'(expect_true(env.take_faults(FAULT_TAG_BUSY) == 0, "TAG_BUSY fault after a flush"));
     foreach (hosts[index]) begin
       int unsigned host = hosts[index];
-      void'(expect_true(env.take_faults(
-                        FAULT_FLUSHING, host, longint'(host_line(host, OTHER_PAGE, 9))) == 1,
-                        $sformatf("host %0d: not one FLUSHING fault", host)));
+      void'(expect_true(
+          env.take_faults(
+              FAULT_FLUSHING, host, longint'(host_line(host, OTHER_PAGE, 9))
+          ) == 1,
+          $sformatf(
+              "host %0d: not one FLUSHING fault", host)
+      ));
     end
     void'(expect_true(env.faults.size() == 0, $sformatf("%0d other faults", env.faults.size())));
   endtask
@@ -191,8 +221,14 @@ module gx_test_flush_tags;
     string text = "";
     case_count++;
     foreach (hosts[index]) text = {text, $sformatf(" %0d", hosts[index])};
-    note($sformatf("case %0d: flush of host%s, release %s", case_count, text,
-                   release_at_once ? "at flush_done" : $sformatf("%0d cycles later", LATE_RELEASE)));
+    note($sformatf(
+         "case %0d: flush of host%s, release %s",
+         case_count,
+         text,
+         release_at_once ? "at flush_done" : $sformatf(
+             "%0d cycles later", LATE_RELEASE
+         )
+         ));
     env.faults.delete();
     env.drain_faults();
     env.faults.delete();
@@ -216,16 +252,21 @@ module gx_test_flush_tags;
       automatic int unsigned host = hosts[index];
       longint unsigned start = cycle;
       while (host_ctl[host].items.size() > 0 && cycle - start < 5_000) env.cycles(1);
-      void'(expect_true(host_ctl[host].items.size() == 0, $sformatf(
-                        "host %0d: requests before the flush not sent", host)));
+      void'(expect_true(
+          host_ctl[host].items.size() == 0,
+          $sformatf(
+              "host %0d: requests before the flush not sent", host)
+      ));
     end
     env.cycles(200);
     foreach (hosts[index]) begin
       int unsigned host = hosts[index];
       note($sformatf("host %0d: %0d outstanding at the flush", host, host_ctl[host].outstanding));
-      void'(expect_true(host_ctl[host].outstanding >= TAGS_USED / 2, $sformatf(
-                        "host %0d: only %0d outstanding at the flush", host,
-                        host_ctl[host].outstanding)));
+      void'(expect_true(
+          host_ctl[host].outstanding >= TAGS_USED / 2,
+          $sformatf(
+              "host %0d: only %0d outstanding at the flush", host, host_ctl[host].outstanding)
+      ));
     end
 
     // Flush every host at once
@@ -237,7 +278,7 @@ module gx_test_flush_tags;
     end
     wait fork;
 
-    // The writes before the flush are in memory once flush_done is seen
+    // Reuse a tag in the cycle of its response too
     foreach (hosts[index]) begin
       fork
         automatic int unsigned host = hosts[index];
