@@ -119,17 +119,6 @@ data corruption or hang.
        reach 256 outstanding requests (see *256 tags outstanding*), so the
        target fails until one does. CI leaves coverage out until a run fits
        its time and the cover points can be hit.
-   * - Sketch rule of the reference model
-     - Test weakness
-     - The hot-page sketch raises only the smallest counters of a page, but the
-       top-level reference model still raises every counter. The two agree
-       while some row of every page holds a counter of its own, which is true
-       in every top-level test today, so a test with dense collisions would
-       report the model's error as a design fault.
-   * - Tag reuse after a flush
-     - Test gap
-     - *Host ports* frees every tag of a port while its ``flush_done`` is
-       high, but no test reuses a tag right after a flush.
    * - Reads past the end of an array
      - Elaboration warning
      - ``make elab`` passes, but warns that a read can pass the end of six

@@ -144,7 +144,8 @@ checks that no other page has that frame, and records it.
 
 For tests that sample every far access and know where every page lives, the
 model also counts far accesses as the hot-page tracker does. It keeps the
-count-min sketch of each far channel, and the histogram and candidate table of
+count-min sketch of each far channel, which raises only the smallest of a
+page's four counters on each sample, and the histogram and candidate table of
 each host, and moves them to the finished epoch when the test sees ``EPOCH``
 advance. From the finished histogram and the headroom it gives the value that
 ``HOST_THRESHOLD`` must read.
@@ -274,6 +275,18 @@ from the test name. Random stimulus comes from ``$urandom`` of that seed.
        no-credit drops with their faults; a credit stall with its fault and
        interrupt while epochs advance, ended by a flush; a flush of the owner
        while its page migrates
+   * - ``flush_tags``
+     - Every host flushed alone, then all hosts at once, each with 48 distinct
+       tags outstanding: half of them held 1,500 cycles in memory and the rest
+       answered, with responses waiting for credits. During the flush a
+       request with one of those tags is dropped with a single ``FLUSHING``
+       fault. The memory lands writes when it answers them, and at
+       ``flush_done`` every write must be in memory. The port is released at
+       once or 300 cycles later, and each tag is sent again at the first
+       credits with the other op, half to its old line, and one
+       outstanding tag is reused in the cycle of its response. Each of these
+       requests must be answered once with the model's data, with no
+       ``TAG_BUSY`` fault and no response left over from before the flush
    * - ``errors``
      - ``SLVERR`` and ``DECERR`` on host accesses, an error on a table read,
        an error on a copy read (abort, page left in place, destination freed,
@@ -308,6 +321,15 @@ from the test name. Random stimulus comes from ``$urandom`` of that seed.
        epoch with a budget of one, and pinned pages left in place. Swaps at the
        cap with the cold scanner running, none below the reservation or with
        a budget of one, and no other host's page demoted
+   * - ``sketch``
+     - Every far access sampled on 256 pages of host 0 (m * 1024 + x, with m
+       and x below 16), which share counters in every row of the sketch.
+       Random counts of 1 to 16 a page, one access every 12 cycles in one
+       epoch, drawn so that the histogram and the candidate set differ from
+       those of a sketch that raises every counter. The histograms of every
+       host and ``HOST_THRESHOLD`` must match the model, and promoting every
+       candidate with a cap and budget of 64 must move exactly the model's 64
+       candidates to near
    * - ``zipf``
      - Zipf 0.99 reads with automatic promotion, and the share of reads
        served from the near tier after eight epochs, counted at the near
@@ -944,6 +966,18 @@ self-tests also pass on Verilator, on both builds.
      - pass
      - pass
      -
+   * - ``flush_tags``
+     - pass
+     - pass
+     - The first reuse leaves 6 cycles after ``flush_done`` when the port is
+       released at once. Every reuse is answered once, and no ``TAG_BUSY``
+       fault is logged
+   * - ``sketch``
+     - pass
+     - pass
+     - 836 sampled accesses on the large build and 1,026 on the small one,
+       with 91 and 125 replacements among equal estimates. The rule that
+       raises every counter would have kept 6 and 11 other candidates
    * - ``isolation``
      - fail
      - not run
