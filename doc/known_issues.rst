@@ -164,10 +164,11 @@ data corruption or hang.
        hosts are held ahead of the channel and the test fails its check that
        the channel is the narrow point. At a memory that accepts every cycle,
        the hosts of weight 8 got 25.7% of the AW grants against 26.7%.
-       ``gx_top_weights_small`` (weights 1 and 3) gave each host 50.0% of the
-       grants in each direction with the channel busy in every cycle, at a
-       memory that accepts every cycle. Both stay in ``dv/tests.list`` marked
-       as known issues.
+       ``gx_top_weights_small`` (weights 1 and 3, memory accepting 26% of
+       cycles) gives the hosts 25.0% and 75.0% of the grants in each
+       direction, but AW is valid in only 82.1% of cycles (0.216 AW per cycle
+       where the memory accepts 0.26), so it fails the same check. Both stay
+       in ``dv/tests.list`` marked as known issues.
    * - Grant gap after a host ran alone
      - Failing test
      - ``gx_top_alone_then_all_large`` and ``gx_top_alone_then_all_small`` run

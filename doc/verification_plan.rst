@@ -276,14 +276,14 @@ from the test name. Random stimulus comes from ``$urandom`` of that seed.
        interrupt while epochs advance, ended by a flush; a flush of the owner
        while its page migrates
    * - ``flush_tags``
-     - Every host flushed alone, then all hosts at once, each with 48 distinct
-       tags outstanding: half of them held 1,500 cycles in memory and the rest
-       answered, with responses waiting for credits. During the flush a
-       request with one of those tags is dropped with a single ``FLUSHING``
-       fault. The memory lands writes when it answers them, and at
-       ``flush_done`` every write must be in memory. The port is released at
-       once or 300 cycles later, and each tag is sent again at the first
-       credits with the other op, half to its old line, and one
+     - Every host flushed alone while the others run random traffic, then all
+       hosts at once, each with 48 distinct tags outstanding: half of them held
+       1,500 cycles in memory and the rest answered, with responses waiting for
+       credits. During the flush a request with one of those tags is dropped
+       with a single ``FLUSHING`` fault. The memory lands writes when it
+       answers them, and at ``flush_done`` every write must be in memory. The
+       port is released at once or 300 cycles later, and each tag is sent again
+       at the first credits with the other op, half to its old line, and one
        outstanding tag is reused in the cycle of its response. Each of these
        requests must be answered once with the model's data, with no
        ``TAG_BUSY`` fault and no response left over from before the flush
@@ -1011,8 +1011,9 @@ self-tests also pass on Verilator, on both builds.
      - fail
      - Large: reads get their weight shares to within 0.1% on a busy
        channel, writes are within tolerance but AW is valid in only 90.9% of
-       cycles. Small: 50% each for weights 1 and 3 at a memory that accepts
-       every cycle, not yet run at 26%
+       cycles. Small: 25.0% and 75.0% for weights 1 and 3 in both
+       directions at a memory that accepts 26% of cycles, AR valid in every
+       cycle and AW in 82.1%
    * - ``alone_then_all``
      - fail
      - fail
@@ -1036,6 +1037,8 @@ Since the class share checker and the tag reuse of the host agent were added,
 ``regs``, ``main``, ``random``, ``errors`` and ``corners`` on the large build,
 ``main`` on the small build and the loopback self-test on the large build have
 been run again, and pass. The other tests have not been run with them.
+Since the reference model raises only the smallest sketch counters,
+``tiering`` has been run again on both builds and passes.
 
 The Zipf target was also measured at full size with ``make perf``, with
 65,536 pages and a cap of 32,768 for each host, sampling one far access in
