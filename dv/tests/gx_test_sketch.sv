@@ -61,7 +61,7 @@ module gx_test_sketch;
     void'(expect_true(advances >= target, $sformatf("no epoch advance in %0d cycles", limit)));
   endtask
 
-  // Every counter of the page raised, with the candidate rule of the interface specification
+  // Raise every counter of the page, with the usual candidate rule
   function automatic void every_counter_rule(longint unsigned list[$]);
     int unsigned counters[GX_MAX_CHANS][SKETCH_ROWS][SKETCH_COLS];
     hot_entry_t table_entries[HOT_CANDIDATES];
@@ -113,7 +113,7 @@ module gx_test_sketch;
       end
       accesses.shuffle();
 
-      // Run the draw through a spare model, which follows the interface specification
+      // Run the draw through a spare model
       trial = new(HOSTS, TB_NEAR_CHANS, TB_FAR_CHANS);
       foreach (accesses[index])
       trial.on_sample(HOST, accesses[index], accesses[index] % TB_FAR_CHANS);
