@@ -119,17 +119,6 @@ data corruption or hang.
        reach 256 outstanding requests (see *256 tags outstanding*), so the
        target fails until one does. CI leaves coverage out until a run fits
        its time and the cover points can be hit.
-   * - Sketch rule of the reference model
-     - Test weakness
-     - The hot-page sketch raises only the smallest counters of a page, but the
-       top-level reference model still raises every counter. The two agree
-       while some row of every page holds a counter of its own, which is true
-       in every top-level test today, so a test with dense collisions would
-       report the model's error as a design fault.
-   * - Tag reuse after a flush
-     - Test gap
-     - *Host ports* frees every tag of a port while its ``flush_done`` is
-       high, but no test reuses a tag right after a flush.
    * - Reads past the end of an array
      - Elaboration warning
      - ``make elab`` passes, but warns that a read can pass the end of six
@@ -175,10 +164,11 @@ data corruption or hang.
        hosts are held ahead of the channel and the test fails its check that
        the channel is the narrow point. At a memory that accepts every cycle,
        the hosts of weight 8 got 25.7% of the AW grants against 26.7%.
-       ``gx_top_weights_small`` (weights 1 and 3) gave each host 50.0% of the
-       grants in each direction with the channel busy in every cycle, at a
-       memory that accepts every cycle. Both stay in ``dv/tests.list`` marked
-       as known issues.
+       ``gx_top_weights_small`` (weights 1 and 3, memory accepting 26% of
+       cycles) gives the hosts 25.0% and 75.0% of the grants in each
+       direction, but AW is valid in only 82.1% of cycles (0.216 AW per cycle
+       where the memory accepts 0.26), so it fails the same check. Both stay
+       in ``dv/tests.list`` marked as known issues.
    * - Grant gap after a host ran alone
      - Failing test
      - ``gx_top_alone_then_all_large`` and ``gx_top_alone_then_all_small`` run
