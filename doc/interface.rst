@@ -415,7 +415,12 @@ These rules hold wherever two requests meet on one address or resource.
        extents map to one pool page. After a write answered with
        ``MEM_ERROR`` the content of the line is undefined.
    * - One host, different lines
-     - The order is free, and so is the order of their responses.
+     - The order is free, and so is the order of their responses. A channel
+       issues a host's requests that passed one remap bank in the order the
+       bank translated them, and every line of a page passes one bank. A
+       request that waits for an earlier access to its own line therefore also
+       delays that host's later requests of the same bank on that channel, to
+       other lines too, for up to a memory round trip.
    * - Different hosts
      - Pages are never shared between hosts, so no order is defined.
    * - Two writes of one host to one line, issued with different AXI IDs
