@@ -121,8 +121,8 @@ it.
    * - Request credit
      - Host, before sending
      - The request leaves the ingress queue
-   * - Write-data buffer entry
-     - Ingress
+   * - Write-data buffer row (per host)
+     - Ingress, when the write is accepted
      - The write's response is sent or dropped
    * - Read-return entry (per host)
      - Decoder, for reads
@@ -142,6 +142,54 @@ it.
 Because a read's data always has a place in its host's read-return buffer, a
 tracker is freed as soon as the egress takes the completion, whether or not
 the host gives response credits.
+
+Host port buffers
+-----------------
+
+Each host port has a write-data buffer in its ingress and a read-return buffer
+in its egress. In the large and small builds (``wdb_entries`` and
+``rsp_entries`` of 256) each buffer has one row per tag, and a request uses the
+row of its own tag. The ingress writes the strobes and data of a write to that
+row when it accepts the write, and every channel that issues a half of the
+write reads the row. The egress writes the data of a read to the row of its tag
+when it takes the completion, unless the completion goes straight to the
+response register, and reads the row when it sends the response.
+
+A row is in use only while its tag is outstanding, so neither buffer ever
+holds a request back. A host can have all 256 tags outstanding with any mix of
+reads and writes, behind slow memory or with its response credits withheld.
+The rows of a host serve that host alone, and a host that fills them takes
+nothing from the other hosts.
+
+A tag is free again only after its response is sent or dropped, and that
+happens after every memory access of the request has completed, both halves of
+a split write included. When a host reuses a tag for a write, every channel
+read of the old row has therefore ended. A read row is read when its response
+is sent, long before a new request with the same tag can complete.
+
+A write's row is not returned when its data has left for its channel. The
+ingress would then have to learn from every channel when a half has read the
+row, and how many halves will read it. Only the translation stage knows that
+number, and an abort can still drop a held destination half unread. A held
+half would also keep its row until its line is copied. One row per tag makes
+this unnecessary.
+
+The egress keeps every ready response in a response queue of 256 entries, one
+per tag, so it takes every completion and error whether or not the host gives
+response credits. An entry holds the op, tag and status, and the row of a read
+is its tag. The queue takes up to two entries a cycle, one error and one
+completion.
+
+A build whose ``wdb_entries`` or ``rsp_entries`` is below 256 (the layout and
+proof builds) takes the rows of that buffer from a free list, and holds
+requests back to fit them. The ingress lets a write leave its request queue
+only while fewer than ``wdb_entries`` writes are past the queue, and its buffer
+has a row for every queued write on top of those. The egress then has
+``rsp_entries`` rows, and its queue holds at most ``rsp_entries`` plus
+``wdb_entries`` responses. Rows return at the points given in *Reservations*.
+The decoder reserves a read-return entry for every read in every build. With
+the 256 entries of the large and small builds the reservation never holds a
+read back.
 
 Translated sub-queues
 ---------------------
@@ -567,11 +615,11 @@ the sizes of the large build:
      - Ports
      - Reason for the ports
    * - Write-data buffer, one per host
-     - 80 x 576
+     - 256 x 576
      - 1R1W
      - A host write is stored in the cycle that a channel reads an earlier one.
    * - Read-return buffer, one per host
-     - 128 x 512
+     - 256 x 512
      - 1R1W
      - A completion is stored in the cycle that an earlier one is sent.
    * - Tracker read data, one per channel
@@ -589,8 +637,10 @@ the sizes of the large build:
 
 A tracker completion that the egress holds off keeps its data in the register
 that also carries bypassed read data.
-The egress response queue (192 words of 18 bits per host) stays in flops,
-because it takes two writes a cycle and holds fewer than 4,096 bits.
+The two host port buffers take 34 register-file macros of 128 x 64 bits per
+host (18 for write data, 16 for read data), 272 in the large build. The egress
+response queue (256 words of 11 bits per host) stays in flops, because it takes
+two writes a cycle and holds fewer than 4,096 bits.
 
 Free frames
 -----------
