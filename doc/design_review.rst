@@ -362,3 +362,41 @@ then their specification before the RTL was written (rows C1 to C12).
        quanta of every host port of the build, and the quantum is the weight,
        or 1 for a weight of 0.
      - ``gx_top_regs_*``, ``gx_rate_tier_tb``
+
+Host ports with 256 tags
+------------------------
+
+The host port buffers were changed so that a host can have all 256 tags
+outstanding (*Host port buffers* in the microarchitecture). The change was
+reviewed before its RTL was written (rows H1 and H2).
+
+.. list-table:: Review findings on the host port buffers
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - The proof of one response per request builds the host port with the
+       proof configuration, whose 2 write-data and 4 read-return entries take
+       the free-list rows. The large and small builds take the rows of the
+       tag. A fault placed only in the per-tag rows (a read-return row taken
+       from the wrong field) passes every host-port proof task.
+     - Medium
+     - The host-port tasks also run on the proof configuration with 256
+       write-data and read-return entries, so both versions are proved.
+     - ``frontend-tagbmc``, ``frontend-tagbound``, ``frontend-tagcover``,
+       ``frontend-tagboundcover``, ``gx_frontend_tb``
+   * - H2
+     - The layout build, with 8 write-data and 16 read-return entries, takes
+       the free-list rows, so its layout and the checks of the routed netlist
+       never see the per-tag buffers that the large and small builds use.
+     - Low
+     - None in the layout build, whose sizes stay reduced. The specification
+       says which version each build contains, and the per-tag units are
+       timed by synthesis alone.
+     - ``make synth SYNTH_TOP=gx_host_ingress``, ``make synth
+       SYNTH_TOP=gx_host_egress``

@@ -191,6 +191,12 @@ The decoder reserves a read-return entry for every read in every build. With
 the 256 entries of the large and small builds the reservation never holds a
 read back.
 
+Note that the layout build therefore contains the free-list host port and not
+the one of the large and small builds. The per-tag host port is timed by
+synthesis of ``gx_host_ingress`` and ``gx_host_egress`` alone, and both
+versions are proved and simulated (see *Formal proofs*, *One response per
+request*).
+
 Translated sub-queues
 ---------------------
 
