@@ -46,7 +46,9 @@ module gx_host_egress
 
   localparam int unsigned NC = CFG.near_chans + CFG.far_chans;
   localparam int unsigned BANKS = CFG.banks;
-  localparam int unsigned ROWS = CFG.rsp_entries;
+  // Entries that cover every tag give each tag a read-return row of its own
+  localparam bit ROW_PER_TAG = CFG.rsp_entries >= GX_TAGS;
+  localparam int unsigned ROWS = ROW_PER_TAG ? GX_TAGS : CFG.rsp_entries;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   // Every queued response holds a read-return entry or a write-data row, so
   // the queue never needs more than both limits together.
@@ -65,7 +67,6 @@ module gx_host_egress
     gx_op_e op;
     logic [GX_TAG_W-1:0] tag;
     gx_status_e status;
-    row_t row;
   } ready_t;
 
   if (QUEUE_DEPTH < 2) begin : g_queue_check
@@ -98,14 +99,8 @@ module gx_host_egress
   logic [GX_TAGS-1:0] pair_error;
 
   // Read-return rows
-  logic [ROW_W:0] row_bump;
-  row_t row_free_head;
-  logic row_free_valid;
-  logic row_free_pop;
-  logic row_free_push;
-  logic row_free_push_ready;
-  logic [$clog2(ROWS+1)-1:0] row_free_count;
   row_t store_row;
+  row_t head_row;
   logic [GX_DATA_W-1:0] read_data;
 
   // Error lane
@@ -220,35 +215,65 @@ module gx_host_egress
     if (picked_error || (second_half && pair_error[picked.tag])) begin
       cpl_entry.status = GX_STATUS_MEM_ERROR;
     end
-    cpl_entry.row = store_row;
   end
 
   // Allocate a read-return row
-  assign store_row = row_free_valid ? row_free_head : row_t'(row_bump);
-  assign row_free_pop = store_data && row_free_valid;
+  // With a row per tag a row is in use exactly while its tag has data waiting,
+  // so it needs no free list and no queue field.
+  if (ROW_PER_TAG) begin : g_row_per_tag
+    assign store_row = row_t'(picked.tag);
+    assign head_row  = row_t'(head.tag);
+  end else begin : g_row_pool
+    logic [ROW_W:0] row_bump;
+    row_t row_free_head;
+    logic row_free_valid;
+    logic row_free_pop;
+    logic row_free_push;
+    logic row_free_push_ready;
+    logic [$clog2(ROWS+1)-1:0] row_free_count;
+    row_t slot_row[QUEUE_DEPTH];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_bump <= '0;
-    end else if (store_data && !row_free_valid) begin
-      row_bump <= row_bump + (ROW_W + 1)'(1);
+    assign store_row = row_free_valid ? row_free_head : row_t'(row_bump);
+    assign row_free_pop = store_data && row_free_valid;
+    assign row_free_push = pop && head_data;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        row_bump <= '0;
+      end else if (store_data && !row_free_valid) begin
+        row_bump <= row_bump + (ROW_W + 1)'(1);
+      end
+    end
+
+    gx_fifo #(
+        .T(row_t),
+        .DEPTH(ROWS)
+    ) u_row_free (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push_valid(row_free_push),
+        .push_ready(row_free_push_ready),
+        .push_data(head_row),
+        .pop_valid(row_free_valid),
+        .pop_ready(row_free_pop),
+        .pop_data(row_free_head),
+        .count(row_free_count)
+    );
+
+    // Keep the row of each queued completion beside its slot
+    always_ff @(posedge clk) begin
+      if (push_cpl) begin
+        slot_row[cpl_slot] <= store_row;
+      end
+    end
+
+    always_comb begin
+      head_row = '0;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        head_row |= slot_row[i] & {ROW_W{queue_read == QUEUE_W'(i)}};
+      end
     end
   end
-
-  gx_fifo #(
-      .T(row_t),
-      .DEPTH(ROWS)
-  ) u_row_free (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(row_free_push),
-      .push_ready(row_free_push_ready),
-      .push_data(head.row),
-      .pop_valid(row_free_valid),
-      .pop_ready(row_free_pop),
-      .pop_data(row_free_head),
-      .count(row_free_count)
-  );
 
   // Store read data
   // Two ports, because a completion is stored in the cycle that an earlier one
@@ -259,7 +284,7 @@ module gx_host_egress
   ) u_read_return (
       .clk(clk),
       .read_enable(send_head && head_data),
-      .read_address(head.row),
+      .read_address(head_row),
       .read_data(read_data),
       .write_enable(store_data),
       .write_address(store_row),
@@ -371,7 +396,6 @@ module gx_host_egress
   assign send = send_head || bypass;
   assign pop = send_head || drop;
   assign release_tag = pop || bypass;
-  assign row_free_push = pop && head_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -482,19 +506,6 @@ module gx_host_egress
 
 `ifndef SYNTHESIS
   logic [GX_TAGS-1:0] queued;
-  logic [ROW_W:0] rows_held;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rows_held <= '0;
-    end else begin
-      rows_held <= rows_held + (ROW_W + 1)'(store_data) - (ROW_W + 1)'(row_free_push);
-    end
-  end
-
-  a_rows_consistent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(rows_held) + 32'(row_free_count) == 32'(row_bump));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -555,13 +566,6 @@ module gx_host_egress
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(credits) + 32'(rsp_credit) - 32'(send) <= GX_TAGS);
 
-  a_row_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    store_data |-> row_free_valid || 32'(row_bump) < ROWS);
-
-  a_row_free_room :
-  assert property (@(posedge clk) disable iff (!rst_n) row_free_push |-> row_free_push_ready);
-
   a_completion_host :
   assert property (@(posedge clk) disable iff (!rst_n) chan_pick |-> 32'(picked.host) == HOST);
 
@@ -579,6 +583,53 @@ module gx_host_egress
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {rsp_credit, flush_req, cpl_valid, derr_valid, terr_valid}
   ));
+
+  if (ROW_PER_TAG) begin : g_tag_row_checks
+    // A row holds the data of one read at a time
+    logic [GX_TAGS-1:0] row_full;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        row_full <= '0;
+      end else begin
+        if (pop && head_data) begin
+          row_full[head.tag] <= 1'b0;
+        end
+        if (store_data) begin
+          row_full[picked.tag] <= 1'b1;
+        end
+      end
+    end
+
+    a_row_empty_on_store :
+    assert property (@(posedge clk) disable iff (!rst_n) store_data |-> !row_full[picked.tag]);
+
+    a_row_full_on_send :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      send_head && head_data |-> row_full[head.tag]);
+  end else begin : g_pool_checks
+    logic [ROW_W:0] rows_held;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rows_held <= '0;
+      end else begin
+        rows_held <= rows_held + (ROW_W + 1)'(store_data) - (ROW_W + 1)'(g_row_pool.row_free_push);
+      end
+    end
+
+    a_rows_consistent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      32'(rows_held) + 32'(g_row_pool.row_free_count) == 32'(g_row_pool.row_bump));
+
+    a_row_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      store_data |-> g_row_pool.row_free_valid || 32'(g_row_pool.row_bump) < ROWS);
+
+    a_row_free_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      g_row_pool.row_free_push |-> g_row_pool.row_free_push_ready);
+  end
 `endif
 
 endmodule

@@ -45,19 +45,15 @@ module gx_host_ingress
   localparam int unsigned DEPTH = CFG.ingress_depth;
   localparam int unsigned CREDIT_W = $clog2(DEPTH + 1);
   localparam int unsigned WDB_LIMIT = CFG.wdb_entries;
-  localparam int unsigned WDB_OUT_W = $clog2(WDB_LIMIT + 1);
-  // Writes waiting in the request queue keep their data in the buffer too, so
+  // A limit that covers every tag gives each tag a row of its own. Below that,
+  // writes waiting in the request queue keep their data in the buffer too, so
   // it has a row for every queue entry on top of the write limit.
-  localparam int unsigned WDB_ROWS = WDB_LIMIT + DEPTH;
+  localparam bit ROW_PER_TAG = WDB_LIMIT >= GX_TAGS;
+  localparam int unsigned WDB_ROWS = ROW_PER_TAG ? GX_TAGS : WDB_LIMIT + DEPTH;
   localparam int unsigned ROW_W = $clog2(WDB_ROWS);
   localparam int unsigned TAG_COUNT_W = $clog2(GX_TAGS + 1);
 
   typedef logic [ROW_W-1:0] row_t;
-
-  typedef struct packed {
-    logic is_write;
-    row_t row;
-  } tag_record_t;
 
   if (WDB_ROWS > (1 << GX_WDB_W)) begin : g_rows_check
     $error("gx_host_ingress: write-data rows do not fit the index field");
@@ -103,19 +99,8 @@ module gx_host_ingress
   logic head_may_leave;
   logic handshake;
 
-  logic [WDB_OUT_W-1:0] writes_out;
   logic alloc;
   row_t alloc_row;
-  logic [ROW_W:0] row_bump;
-  row_t recycle_head;
-  logic recycle_valid;
-  logic recycle_pop;
-  logic recycle_push;
-  logic recycle_push_ready;
-  logic [$clog2(WDB_ROWS+1)-1:0] recycle_count;
-
-  logic release_pending;
-  tag_record_t release_record;
 
   logic [NC-1:0] read_request;
   logic [NC-1:0] read_grant;
@@ -233,31 +218,97 @@ module gx_host_ingress
 
   // Allocate a write-data row
   assign alloc = accept && (in_op == GX_OP_WRITE);
-  assign alloc_row = recycle_valid ? recycle_head : row_t'(row_bump);
-  assign recycle_pop = alloc && recycle_valid;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_bump <= '0;
-    end else if (alloc && !recycle_valid) begin
-      row_bump <= row_bump + (ROW_W + 1)'(1);
+  if (ROW_PER_TAG) begin : g_row_per_tag
+    // Take the row of the tag
+    // A tag is accepted again only after its response, and every channel read
+    // of its row comes before that, so a row is never freed explicitly.
+    assign alloc_row = row_t'(in_tag);
+    assign head_may_leave = 1'b1;
+  end else begin : g_row_pool
+    localparam int unsigned WDB_OUT_W = $clog2(WDB_LIMIT + 1);
+
+    typedef struct packed {
+      logic is_write;
+      row_t row;
+    } tag_record_t;
+
+    logic [WDB_OUT_W-1:0] writes_out;
+    logic [ROW_W:0] row_bump;
+    row_t recycle_head;
+    logic recycle_valid;
+    logic recycle_pop;
+    logic recycle_push;
+    logic recycle_push_ready;
+    logic [$clog2(WDB_ROWS+1)-1:0] recycle_count;
+    logic release_pending;
+    tag_record_t release_record;
+
+    assign alloc_row   = recycle_valid ? recycle_head : row_t'(row_bump);
+    assign recycle_pop = alloc && recycle_valid;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        row_bump <= '0;
+      end else if (alloc && !recycle_valid) begin
+        row_bump <= row_bump + (ROW_W + 1)'(1);
+      end
     end
-  end
 
-  gx_fifo #(
-      .T(row_t),
-      .DEPTH(WDB_ROWS)
-  ) u_recycle (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(recycle_push),
-      .push_ready(recycle_push_ready),
-      .push_data(release_record.row),
-      .pop_valid(recycle_valid),
-      .pop_ready(recycle_pop),
-      .pop_data(recycle_head),
-      .count(recycle_count)
-  );
+    gx_fifo #(
+        .T(row_t),
+        .DEPTH(WDB_ROWS)
+    ) u_recycle (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push_valid(recycle_push),
+        .push_ready(recycle_push_ready),
+        .push_data(release_record.row),
+        .pop_valid(recycle_valid),
+        .pop_ready(recycle_pop),
+        .pop_data(recycle_head),
+        .count(recycle_count)
+    );
+
+    // Remember each tag's row
+    gx_ram_1r1w #(
+        .WIDTH($bits(tag_record_t)),
+        .DEPTH(GX_TAGS)
+    ) u_tag_record (
+        .clk(clk),
+        .read_enable(tag_release_valid),
+        .read_address(tag_release_tag),
+        .read_data(release_record),
+        .write_enable(accept),
+        .write_address(in_tag),
+        .write_data({alloc, alloc_row})
+    );
+
+    // Free the row of a released write
+    // The write count drops only when the row is back on the free list, so a
+    // write let out of the queue always finds a row for the next accept.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        release_pending <= 1'b0;
+      end else begin
+        release_pending <= tag_release_valid;
+      end
+    end
+
+    assign recycle_push = release_pending && release_record.is_write;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        writes_out <= '0;
+      end else begin
+        writes_out <= writes_out + WDB_OUT_W'(handshake && ireq.op == GX_OP_WRITE)
+            - WDB_OUT_W'(recycle_push);
+      end
+    end
+
+    // Let a write leave only while fewer than the limit are past the queue
+    assign head_may_leave = (ireq.op == GX_OP_READ) || (writes_out < WDB_OUT_W'(WDB_LIMIT));
+  end
 
   // Store write data
   // Two ports, because a host write is stored in the cycle that a channel reads
@@ -276,45 +327,8 @@ module gx_host_ingress
       .write_data(in_wdata)
   );
 
-  // Remember each tag's row
-  gx_ram_1r1w #(
-      .WIDTH($bits(tag_record_t)),
-      .DEPTH(GX_TAGS)
-  ) u_tag_record (
-      .clk(clk),
-      .read_enable(tag_release_valid),
-      .read_address(tag_release_tag),
-      .read_data(release_record),
-      .write_enable(accept),
-      .write_address(in_tag),
-      .write_data({alloc, alloc_row})
-  );
-
-  // Free the row of a released write
-  // The write count drops only when the row is back on the free list, so a
-  // write let out of the queue always finds a row for the next accept.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_pending <= 1'b0;
-    end else begin
-      release_pending <= tag_release_valid;
-    end
-  end
-
-  assign recycle_push = release_pending && release_record.is_write;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      writes_out <= '0;
-    end else begin
-      writes_out <= writes_out + WDB_OUT_W'(handshake && ireq.op == GX_OP_WRITE)
-          - WDB_OUT_W'(recycle_push);
-    end
-  end
-
   // Queue requests for the decoder
-  // An accepted request bypasses the empty queue. A write leaves only while
-  // fewer than the write limit are past the queue.
+  // An accepted request bypasses the empty queue.
   always_comb begin
     new_ireq = '0;
     new_ireq.op = in_op;
@@ -327,7 +341,6 @@ module gx_host_ingress
 
   assign head_present = queue_valid || accept;
   assign ireq = queue_valid ? queue_head : new_ireq;
-  assign head_may_leave = (ireq.op == GX_OP_READ) || (writes_out < WDB_OUT_W'(WDB_LIMIT));
   assign ireq_valid = head_present && head_may_leave;
   assign handshake = ireq_valid && ireq_ready;
   assign queue_pop = queue_valid && handshake;
@@ -382,16 +395,6 @@ module gx_host_ingress
   end
 
 `ifndef SYNTHESIS
-  logic [$clog2(WDB_ROWS+1)-1:0] rows_held;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rows_held <= '0;
-    end else begin
-      rows_held <= rows_held + $bits(rows_held)'(alloc) - $bits(rows_held)'(recycle_push);
-    end
-  end
-
   a_credit_balance :
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(host_credits) + 32'(owed_credits) + 32'(queue_count) + 32'(req_credit) == DEPTH);
@@ -415,20 +418,6 @@ module gx_host_ingress
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_push_ready);
 
-  a_row_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    alloc |-> recycle_valid || 32'(row_bump) < WDB_ROWS);
-
-  a_recycle_room :
-  assert property (@(posedge clk) disable iff (!rst_n) recycle_push |-> recycle_push_ready);
-
-  a_rows_consistent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(rows_held) + 32'(recycle_count) == 32'(row_bump));
-
-  a_write_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(writes_out) <= WDB_LIMIT);
-
   a_ireq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     ireq_valid && !ireq_ready |=> ireq_valid && $stable(
@@ -446,6 +435,49 @@ module gx_host_ingress
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {req_valid, flush_req, tag_release_valid, ireq_ready, wdb_read_valid}
   ));
+
+  if (ROW_PER_TAG) begin : g_tag_row_checks
+    // Only rows of outstanding writes are read
+    logic [GX_TAGS-1:0] write_tag;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_tag <= '0;
+      end else if (accept) begin
+        write_tag[in_tag] <= alloc;
+      end
+    end
+
+    a_read_of_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      read_grant_valid |-> busy[wdb_read_index[read_index]] && write_tag[wdb_read_index[read_index]]);
+  end else begin : g_pool_checks
+    logic [$clog2(WDB_ROWS+1)-1:0] rows_held;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rows_held <= '0;
+      end else begin
+        rows_held <= rows_held + $bits(rows_held)'(alloc) -
+            $bits(rows_held)'(g_row_pool.recycle_push);
+      end
+    end
+
+    a_row_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      alloc |-> g_row_pool.recycle_valid || 32'(g_row_pool.row_bump) < WDB_ROWS);
+
+    a_recycle_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      g_row_pool.recycle_push |-> g_row_pool.recycle_push_ready);
+
+    a_rows_consistent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      32'(rows_held) + 32'(g_row_pool.recycle_count) == 32'(g_row_pool.row_bump));
+
+    a_write_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(g_row_pool.writes_out) <= WDB_LIMIT);
+  end
 `endif
 
 endmodule
