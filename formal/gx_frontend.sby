@@ -1,34 +1,46 @@
 [tasks]
-bmc
-bound
-cover
-boundcover
+bmc: first
+bound: both
+cover: covers
+boundcover: boundcovers
+tagbmc: first
+tagbound: both
+tagcover: covers
+tagboundcover: boundcovers
 
 [options]
-bmc: mode bmc
-bmc: depth 12
+first: mode bmc
+first: depth 12
 bmc: timeout 480
-bound: mode bmc
-bound: depth 18
+tagbmc: timeout 900
+both: mode bmc
+both: depth 18
 bound: timeout 480
-cover: mode cover
-cover: depth 20
+tagbound: timeout 900
+covers: mode cover
+covers: depth 20
+boundcovers: mode cover
+boundcovers: depth 16
 cover: timeout 300
-boundcover: mode cover
-boundcover: depth 16
 boundcover: timeout 300
+tagcover: timeout 600
+tagboundcover: timeout 600
 
 [engines]
-bmc: abc bmc3
-bound: abc bmc3
-cover: smtbmc yices
-boundcover: smtbmc yices
+first: abc bmc3
+both: abc bmc3
+covers: smtbmc yices
+boundcovers: smtbmc yices
 
 [script]
 bmc: read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_credit.sv gx_ram_1r1w.sv gx_host_ingress.sv gx_decode.sv gx_host_egress.sv gx_frontend_formal.sv --top gx_frontend_formal
 cover: read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_credit.sv gx_ram_1r1w.sv gx_host_ingress.sv gx_decode.sv gx_host_egress.sv gx_frontend_formal.sv --top gx_frontend_formal
 bound: read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_credit.sv gx_ram_1r1w.sv gx_host_ingress.sv gx_decode.sv gx_host_egress.sv gx_frontend_formal.sv --top gx_frontend_formal -G TAG_BITS=1 -G CHECK_BOUND=1
 boundcover: read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_credit.sv gx_ram_1r1w.sv gx_host_ingress.sv gx_decode.sv gx_host_egress.sv gx_frontend_formal.sv --top gx_frontend_formal -G TAG_BITS=1 -G CHECK_BOUND=1
+tagbmc: read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_credit.sv gx_ram_1r1w.sv gx_host_ingress.sv gx_decode.sv gx_host_egress.sv gx_frontend_formal.sv --top gx_frontend_formal -G ROW_PER_TAG=1
+tagcover: read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_credit.sv gx_ram_1r1w.sv gx_host_ingress.sv gx_decode.sv gx_host_egress.sv gx_frontend_formal.sv --top gx_frontend_formal -G ROW_PER_TAG=1
+tagbound: read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_credit.sv gx_ram_1r1w.sv gx_host_ingress.sv gx_decode.sv gx_host_egress.sv gx_frontend_formal.sv --top gx_frontend_formal -G TAG_BITS=1 -G CHECK_BOUND=1 -G ROW_PER_TAG=1
+tagboundcover: read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_credit.sv gx_ram_1r1w.sv gx_host_ingress.sv gx_decode.sv gx_host_egress.sv gx_frontend_formal.sv --top gx_frontend_formal -G TAG_BITS=1 -G CHECK_BOUND=1 -G ROW_PER_TAG=1
 prep -top gx_frontend_formal
 # Replace flip-flops that can hold only one value, word by word first
 # The bit-level pass alone crashed now and then on this harness.

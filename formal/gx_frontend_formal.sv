@@ -14,7 +14,9 @@ module gx_frontend_formal
     parameter int unsigned ANSWER_WAIT = 1,
     parameter int unsigned CREDIT_WAIT = 1,
     // Cycles from a request to its response
-    parameter int unsigned RESPONSE_BOUND = 10
+    parameter int unsigned RESPONSE_BOUND = 10,
+    // Give the buffers one row per tag, as in the large and small builds
+    parameter bit ROW_PER_TAG = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,7 +39,18 @@ module gx_frontend_formal
     input logic [TAG_BITS-1:0]               terr_tag
 );
 
-  localparam gx_cfg_t CFG = GX_CFG_FORMAL;
+  // Proof sizes, with 256 write-data and read-return entries for the per-tag rows
+  function automatic gx_cfg_t proof_config();
+    gx_cfg_t config_value;
+    config_value = GX_CFG_FORMAL;
+    if (ROW_PER_TAG) begin
+      config_value.wdb_entries = GX_TAGS;
+      config_value.rsp_entries = GX_TAGS;
+    end
+    return config_value;
+  endfunction
+
+  localparam gx_cfg_t CFG = proof_config();
   localparam int unsigned CHANS = CFG.near_chans + CFG.far_chans;
   localparam int unsigned TAGS = 2 ** TAG_BITS;
 
@@ -347,7 +360,7 @@ module gx_frontend_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      route_wait <= '0;
+      route_wait  <= '0;
       answer_wait <= '0;
       credit_wait <= '0;
     end else begin
