@@ -115,10 +115,9 @@ data corruption or hang.
        two hours on two, which would take CI past its 120 minutes. No test is
        sized in ``dv/coverage_sizes.tsv`` yet, because no run has measured the
        instrumented time of each test. The cover point
-       ``host.all_tags_outstanding`` is hit by no test, because no host can
-       reach 256 outstanding requests (see *256 tags outstanding*), so the
-       target fails until one does. CI leaves coverage out until a run fits
-       its time and the cover points can be hit.
+       ``host.all_tags_outstanding`` is hit by ``gx_top_tags_large`` and
+       ``gx_top_tags_small``, but no coverage run has counted it yet. CI
+       leaves coverage out until a run fits its time.
    * - Sketch rule of the reference model
      - Test weakness
      - The hot-page sketch raises only the smallest counters of a page, but the
@@ -132,11 +131,10 @@ data corruption or hang.
        high, but no test reuses a tag right after a flush.
    * - Reads past the end of an array
      - Elaboration warning
-     - ``make elab`` passes, but warns that a read can pass the end of six
-       arrays whose depths are not powers of two: the 80-word write-data
-       buffer of each host port (``u_wdb`` of ``rtl/gx_host_ingress.sv``), the
-       224-word RAMs of each channel's trackers (``rtl/gx_chan_tracker.sv``)
-       and the 224 copy-owned flags of the pool (``rtl/gx_chan_pool.sv``),
+     - ``make elab`` passes, but warns that a read can pass the end of five
+       arrays whose depths are not powers of two: the 224-word RAMs of each
+       channel's trackers (``rtl/gx_chan_tracker.sv``) and the 224 copy-owned
+       flags of the pool (``rtl/gx_chan_pool.sv``),
        the 12-line RAMs and tags of a near channel's copy buffer part
        (``rtl/gx_copy_buffer.sv``), and the 17 buckets of the share limiter
        (``rtl/gx_share_limiter.sv``). Every index is produced by a counter or
@@ -191,22 +189,23 @@ data corruption or hang.
        large build one gap of host 1 reached 168 cycles against T(h) of 165
        (weights 1, share 512, ``RATE_BURST`` 16). Both tests stay in
        ``dv/tests.list`` marked as known issues.
-   * - 256 tags outstanding
+   * - 256 tags outstanding, small build
      - Failing test
      - *Host ports* lets a host have all 256 tags outstanding, whatever its mix
-       of reads and writes. The block stops taking a host's requests once it
-       holds 128 reads or 64 writes of that host, plus the 16 requests of its
-       request queue. Behind memory that holds every access for 3,000 cycles,
-       a host reaches 145 outstanding requests with reads only, 80 with writes
-       only and 188 with one write in four, and 189 with one write in four
-       when it withholds its response credits. No mix can reach 256: 128 reads
-       and 64 writes with a full request queue give about 209. The read-return
-       entries and the write-data buffer entries of *Reservations* in the
-       microarchitecture are therefore too few by 128 and 192. Requests that
-       reuse a tag in the cycle of its response are accepted.
-       ``gx_top_tags_large`` and ``gx_top_tags_small`` stay in
-       ``dv/tests.list`` marked as known issues, and the cover point
-       ``host.all_tags_outstanding`` is still not hit.
+       of reads and writes. The host port buffers now have a row per tag
+       (*Host port buffers* in the microarchitecture), and
+       ``gx_top_tags_large`` reaches 256 in every case. In the small build,
+       behind memory that holds every access for 3,000 cycles, a host reaches
+       256 with reads only, with one write in four and with its response
+       credits withheld, but 255 with writes only. All of its requests go to
+       one table line, and so to one bank, and to the one far channel. There
+       the host held 223 trackers with none left free, and the 16 requests
+       of its request queue and 16 between the queue and the trackers make up
+       the rest. A write takes two sub-queue credits at bank admission, so a
+       bank holds fewer writes than reads. The host port holds no request back
+       here, so the missing request is a limit of the bank and the channel.
+       ``gx_top_tags_small`` stays in ``dv/tests.list`` marked as a known
+       issue.
    * - Copy rate against the class share
      - Missed target, failing test
      - By *Migration* a far channel copies min(s / 4096, T / R) lines per
