@@ -5,7 +5,7 @@ SHELL := /bin/bash
 .DEFAULT_GOAL := all
 
 BUILD_DIR ?= build
-BUILDS ?= large small
+BUILDS ?= large small layout
 TEST_LIST ?= dv/tests.list
 JOBS ?= 2
 CLOCK_GATE_MODULE ?=
