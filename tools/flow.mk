@@ -33,6 +33,10 @@ synth_command = SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_SDC=$(3) SYNTH_OUT=$(4) \
 # Router, run by the stock flow as its OPENROAD_EXE
 ROUTER := laypnr
 ROUTER_EXE = $(shell command -v $(ROUTER))
+# Variables that make pnr passes to the stock flow
+# The hook keeps the virtual clock of the port partners (syn/gx_top.sdc) at the
+# arrival of the clock tree at every step.
+ROUTER_FLOW_VARS = OPENROAD_EXE=$(ROUTER_EXE) PRE_SYNTH_TCL=$(abspath tools/pnr_pre_synth.tcl)
 
 # Equivalence
 EQUIV := eqcheck
