@@ -121,6 +121,43 @@ SYNTH_DIR = $(BUILD_DIR)/synth/$(SYNTH_TOP)
 synth:
 	$(call synth_command,$(SYNTH_TOP),$(SYNTH_FILES),$(SYNTH_SDC),$(SYNTH_DIR))
 
+# Layout
+# The layout build is synthesized, then placed and routed by the stock flow
+# with the settings of syn/config.mk. The routed netlist and its constraints
+# are copied to $(PNR_DIR)/final, and the check of the routed design ends the
+# run. Each run starts from an empty folder, because the flow redoes every
+# step of a new call anyway.
+PNR_TOP := gx_top_layout
+PNR_FILES := syn/gx_top_layout.f
+PNR_CORNERS := WC BC
+PNR_DIR = $(BUILD_DIR)/pnr
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_TOP)/base
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(PNR_TOP)/base
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(abspath $(PNR_DIR)) \
+  NUM_CORES=$(JOBS) SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/synth/$(PNR_TOP).v) $(ROUTER_FLOW_VARS)
+
+.PHONY: pnr pnr-check
+
+pnr:
+	@rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR)
+	@echo "== pnr: synthesis of $(PNR_TOP)"
+	$(call synth_command,$(PNR_TOP),$(PNR_FILES),$(SYNTH_SDC),$(PNR_DIR)/synth)
+	@echo "== pnr: layout flow on $(JOBS) cores, log in $(PNR_DIR)/flow.log"
+	@start=$$SECONDS; \
+	$(PNR_FLOW) finish 2>&1 | tee $(PNR_DIR)/flow.log | grep --line-buffered '^Running ' | sed -u 's/^/   /' \
+	  || { tail -n 40 $(PNR_DIR)/flow.log; echo "== pnr: the flow failed" >&2; exit 1; }; \
+	echo "== pnr: flow done in $$((SECONDS - start)) s"
+	@mkdir -p $(PNR_DIR)/final
+	cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/final/$(PNR_TOP).v
+	cp $(PNR_RESULTS)/6_final.sdc $(PNR_DIR)/final/$(PNR_TOP).sdc
+	cp $(PNR_RESULTS)/6_final.def $(PNR_DIR)/final/$(PNR_TOP).def
+	$(MAKE) --no-print-directory pnr-check
+
+pnr-check:
+	python3 syn/check_layout.py $(PNR_REPORTS) $(PNR_RESULTS) --top $(PNR_TOP) --corners $(PNR_CORNERS)
+
 check-tools:
 	@for tool in $(CI_TOOLS); do \
 	  command -v $$tool >/dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; \
