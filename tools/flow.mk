@@ -23,10 +23,11 @@ elab_command = $(ELAB) lint --top $(2) $(ELAB_FLAGS) \
   $(if $(CLOCK_GATE_MODULE),--blackbox $(CLOCK_GATE_MODULE)) -f $(1)
 
 # Synthesis and timing, by tools/synth.sh and tools/synth.tcl
-# Arguments: top, file list, constraints, output folder. The libraries and LEF
-# files come from SYNTH_LIBS and SYNTH_LEFS of the Makefile.
+# Arguments: top, file list, constraints, output folder, and optionally a
+# folder for the inner stages that guide the equivalence checker. The
+# libraries and LEF files come from SYNTH_LIBS and SYNTH_LEFS of the Makefile.
 SYNTH := gatesyn
-synth_command = SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_SDC=$(3) SYNTH_OUT=$(4) \
+synth_command = SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_SDC=$(3) SYNTH_OUT=$(4) SYNTH_STAGES=$(5) \
   SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEFS='$(SYNTH_LEFS)' SYNTH_THREADS=$(JOBS) SYNTH=$(SYNTH) \
   bash tools/synth.sh
 

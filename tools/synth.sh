@@ -3,9 +3,19 @@
 set -euo pipefail
 
 out=${SYNTH_OUT:?SYNTH_OUT is not set}
+stages=${SYNTH_STAGES:-}
 mkdir -p "$out"
 rm -f "$out/summary.txt"
+
+# Clear the stages of an earlier run, so that a proof never reads stale ones
+if [[ -n $stages ]]; then
+  rm -rf "$stages"
+fi
 "${SYNTH:-gatesyn}" "$(dirname "$0")/synth.tcl" 2>&1 | tee "$out/synth.log"
+if [[ -n $stages && ! -f $stages/ladder.txt ]]; then
+  echo "error: synthesis wrote no stages to $stages" >&2
+  exit 1
+fi
 
 # Add the slack of the layout estimate (note FLOW-040) to the summary
 note=$(grep -m 1 '\[FLOW-040\]' "$out/synth.log" || true)

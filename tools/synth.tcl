@@ -67,7 +67,13 @@ set_design_rules -same_polarity
 read_sdc $::env(SYNTH_SDC)
 
 puts "== synth $top: synthesize"
-synthesize
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  # Write the inner stages that guide the equivalence checker
+  file mkdir $::env(SYNTH_STAGES)
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 # Time data pins only
 # The reset net has no buffer tree before placement, so recovery and removal
