@@ -10,6 +10,8 @@ package gx_tb_pkg;
   // Build under test
 `ifdef GX_TB_SMALL
   localparam gx_cfg_t TB_CFG = GX_CFG_SMALL;
+`elsif GX_TB_LAYOUT
+  localparam gx_cfg_t TB_CFG = GX_CFG_LAYOUT;
 `else
   localparam gx_cfg_t TB_CFG = GX_CFG_LARGE;
 `endif

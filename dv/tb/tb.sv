@@ -111,6 +111,34 @@ module tb;
       .pslverr(pslverr),
       .irq(irq)
   );
+`elsif GX_TB_LAYOUT
+  gx_top_layout u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .host_req_valid(host_req_valid),
+      .host_req(host_req),
+      .host_req_credit(host_req_credit),
+      .host_rsp_valid(host_rsp_valid),
+      .host_rsp(host_rsp),
+      .host_rsp_credit(host_rsp_credit),
+      .flush_req(flush_req),
+      .flush_done(flush_done),
+      .near_axi_req(near_axi_req),
+      .near_axi_rsp(near_axi_rsp),
+      .far_axi_req(far_axi_req),
+      .far_axi_rsp(far_axi_rsp),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq)
+  );
 `else
   gx_top_large u_dut (
       .clk(clk),
