@@ -117,9 +117,11 @@ SYNTH_LIBS = $(SYNTH_CELLS:%=$(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_%) \
 SYNTH_LEFS = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
   $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef $(SYNTH_MACROS:%=$(PLATFORM_DIR)/lef/%.lef)
 SYNTH_DIR = $(BUILD_DIR)/synth/$(SYNTH_TOP)
+# Set to a folder to keep the inner stages of synthesis for an equivalence proof
+SYNTH_STAGES ?=
 
 synth:
-	$(call synth_command,$(SYNTH_TOP),$(SYNTH_FILES),$(SYNTH_SDC),$(SYNTH_DIR))
+	$(call synth_command,$(SYNTH_TOP),$(SYNTH_FILES),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_STAGES))
 
 check-tools:
 	@for tool in $(CI_TOOLS); do \
