@@ -35,9 +35,21 @@ synth_command = SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_SDC=$(3) SYNTH_OUT=$(4) SY
 ROUTER := laypnr
 ROUTER_EXE = $(shell command -v $(ROUTER))
 
+# Gate-level simulation on the kit's cell models, without their timing
+GATE_SIM_FLAGS := -nospecify
+GATE_SIM_RUN = $(SIM_RUN) $(GATE_SIM_FLAGS)
+
 # Equivalence
 EQUIV := eqcheck
 equiv_command = $(EQUIV) --config $(1)
+
+# Netlist against RTL, by tools/equiv.sh
+# Arguments: name, netlist, stages of its synthesis, cells without logic to
+# drop. The top, file list, libraries and clocks come from EQUIV_TOP,
+# EQUIV_FILES, EQUIV_LIBS and EQUIV_CLOCKS of the Makefile.
+equiv_netlist = EQUIV_TOP=$(EQUIV_TOP) EQUIV_FILES=$(EQUIV_FILES) EQUIV_LIBS='$(EQUIV_LIBS)' \
+  EQUIV_CLOCKS='$(EQUIV_CLOCKS)' EQUIV_DIR=$(EQUIV_DIR) EQUIV_BUDGET=$(EQUIV_BUDGET) \
+  EQUIV_STAGES=$(3) EQUIV_PHYSICAL='$(4)' JOBS=$(JOBS) bash tools/equiv.sh $(1) $(2)
 
 # Tools that make lint, elab and test need
 FLOW_CI_TOOLS := $(SIM) $(ELAB)
