@@ -1,16 +1,3 @@
 +define+GX_RAM_MACROS
 -f rtl/gx_macros.f
-dv/macros/gx_tb_regfile.sv
-dv/macros/gx_tb_sram.sv
-dv/macros/fakeregfile_128x64.sv
-dv/macros/fakeregfile_64x64.sv
-dv/macros/fakeregfile_32x46.sv
-dv/macros/fakeram7_256x256.sv
-dv/macros/fakeram7_256x32.sv
-dv/macros/fakeram7_256x34.sv
-dv/macros/fakeram7_2048x39.sv
-dv/macros/fakeram7_128x64.sv
-dv/macros/fakeram7_64x256.sv
-dv/macros/fakeram7_64x21.sv
-dv/macros/fakeram7_64x25.sv
-dv/macros/fakeram7_64x28.sv
+-f dv/macros/models.f
