@@ -123,6 +123,84 @@ SYNTH_STAGES ?=
 synth:
 	$(call synth_command,$(SYNTH_TOP),$(SYNTH_FILES),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_STAGES))
 
+# Gate-level checks of the layout build
+# One synthesis run gives the netlist for simulation and the stages that
+# guide its equivalence proof.
+GATE_TOP := gx_top_layout
+GATE_FILES := syn/gx_top_layout.f
+GATE_DIR = $(BUILD_DIR)/gate
+GATE_NETLIST = $(GATE_DIR)/synth/$(GATE_TOP).v
+GATE_STAGES = $(GATE_DIR)/synth/stages
+GATE_TEST ?= main
+GATE_TIMEOUT ?= 14400
+GATE_CELL_MODELS = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) \
+  $(PLATFORM_DIR)/verilog/stdcell/empty.v
+
+# Write a file list of a testbench list, the cell models and the netlist
+# Arguments: testbench file list, netlist, output file list.
+gate_file_list = mkdir -p $(dir $(3)); \
+  { echo '-f $(1)'; printf '%s\n' $(GATE_CELL_MODELS) $(2); } >$(3)
+
+.PHONY: gate-synth gate-sim gate-reset equiv equiv-synth equiv-routed
+
+$(GATE_NETLIST): $(wildcard rtl/*.sv rtl/*.f) $(GATE_FILES) $(SYNTH_SDC) tools/synth.sh tools/synth.tcl
+	$(call synth_command,$(GATE_TOP),$(GATE_FILES),$(SYNTH_SDC),$(GATE_DIR)/synth,$(GATE_STAGES))
+
+gate-synth: $(GATE_NETLIST)
+
+# Run one top-level test on the RTL and on the netlist
+# Both runs have the test's name, so they get one seed, and the testbench must
+# print the same lines in both, cycle for cycle.
+GATE_TEST_NAME = gx_top_$(GATE_TEST)_layout
+testbench_lines = grep -E '^\[[0-9]+\] |^cover |^[0-9]+ passed, [0-9]+ failed' $(1)
+
+gate-sim: $(GATE_NETLIST)
+	@$(call gate_file_list,dv/tb/gate_layout.f,$(GATE_NETLIST),$(GATE_DIR)/sim/files.f)
+	@echo "$(GATE_TEST_NAME) dv/tb/top_layout.f tb +test=$(GATE_TEST)" >$(GATE_DIR)/sim/rtl.list
+	@echo "$(GATE_TEST_NAME) $(GATE_DIR)/sim/files.f tb +test=$(GATE_TEST)" >$(GATE_DIR)/sim/netlist.list
+	@echo "== gate-sim: $(GATE_TEST) on the RTL"
+	SIM_COMMAND='$(SIM_RUN)' bash dv/run_tests.sh $(GATE_DIR)/sim/rtl.list $(GATE_DIR)/sim/rtl
+	@echo "== gate-sim: $(GATE_TEST) on the netlist $(GATE_NETLIST)"
+	SIM_COMMAND='$(GATE_SIM_RUN)' TEST_TIMEOUT=$(GATE_TIMEOUT) \
+	  bash dv/run_tests.sh $(GATE_DIR)/sim/netlist.list $(GATE_DIR)/sim/netlist
+	@echo "== gate-sim: compare the two runs"
+	@diff <($(call testbench_lines,$(GATE_DIR)/sim/rtl/$(GATE_TEST_NAME)/run.log)) \
+	  <($(call testbench_lines,$(GATE_DIR)/sim/netlist/$(GATE_TEST_NAME)/run.log)) \
+	  >$(GATE_DIR)/sim/compare.diff || { head -n 20 $(GATE_DIR)/sim/compare.diff; \
+	  echo "error: the netlist run differs from the RTL run" >&2; exit 1; }
+	@echo "== gate-sim: $$($(call testbench_lines,$(GATE_DIR)/sim/rtl/$(GATE_TEST_NAME)/run.log) | wc -l) lines alike"
+
+# Start the netlist from unknown values, and check its control outputs after reset
+gate-reset: $(GATE_NETLIST)
+	@$(call gate_file_list,dv/tb/reset_x_layout.f,$(GATE_NETLIST),$(GATE_DIR)/reset/files.f)
+	@echo "gx_reset_x_layout $(GATE_DIR)/reset/files.f gx_reset_x_tb" >$(GATE_DIR)/reset/tests.list
+	SIM_COMMAND='$(GATE_SIM_RUN)' TEST_TIMEOUT=$(GATE_TIMEOUT) \
+	  bash dv/run_tests.sh $(GATE_DIR)/reset/tests.list $(GATE_DIR)/reset
+
+# Equivalence of the layout build's netlists with its RTL
+# The routed netlist comes from the layout flow: set ROUTED_NETLIST to its
+# final netlist. The fill, decap and tap cells of the platform carry no logic
+# and are dropped from it.
+EQUIV_TOP = $(GATE_TOP)
+EQUIV_FILES = $(GATE_FILES)
+EQUIV_LIBS = $(SYNTH_LIBS)
+EQUIV_CLOCKS := clk
+EQUIV_DIR = $(abspath $(GATE_DIR))/equiv
+EQUIV_BUDGET ?= 3600
+ROUTED_NETLIST ?=
+ROUTED_PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
+  DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R \
+  DECAPx10_ASAP7_75t_R
+
+equiv: equiv-synth equiv-routed
+
+equiv-synth: $(GATE_NETLIST)
+	$(call equiv_netlist,synth,$(GATE_NETLIST),$(GATE_STAGES))
+
+equiv-routed: $(GATE_NETLIST)
+	@test -n "$(ROUTED_NETLIST)" || { echo "error: set ROUTED_NETLIST to the routed netlist" >&2; exit 1; }
+	$(call equiv_netlist,routed,$(ROUTED_NETLIST),$(GATE_STAGES),$(ROUTED_PHYSICAL_CELLS))
+
 check-tools:
 	@for tool in $(CI_TOOLS); do \
 	  command -v $$tool >/dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; \
