@@ -60,8 +60,9 @@ Testbench
    * - ``dv/tests/gx_test_*.sv``
      - Test programs, one module each, picked with ``+test=NAME``
 
-The build is chosen by the file list. ``dv/top.f`` compiles the large build
-and ``dv/tb/top_small.f`` the small one. ``dv/tb/loopback.f`` and
+The build is chosen by the file list. ``dv/top.f`` compiles the large build,
+``dv/tb/top_small.f`` the small one and ``dv/tb/top_layout.f`` the layout
+build (see `Gate-level checks`_). ``dv/tb/loopback.f`` and
 ``dv/tb/loopback_small.f`` replace the block by the loopback stand-in, which
 sends host h to channel h mod 4 (or mod 2) at its own line address. Every test
 ends with a line ``N passed, N failed`` and fails the run with ``$fatal`` when
@@ -911,6 +912,90 @@ The same testbench holds a read completion that took the bypass from its R
 beat: it closes the egress in the first cycle the completion is offered,
 keeps it closed for one, two and six cycles, and checks that the completion
 waits unchanged and is delivered once with the data of the memory model.
+
+Gate-level checks
+-----------------
+
+The layout build (``gx_top_layout``, ``GX_CFG_LAYOUT``: two hosts, one near
+and one far channel, reduced tables) is the build that is taken through
+layout, and its netlists are checked against the RTL. ``make gate-synth``
+synthesizes ``syn/gx_top_layout.f`` with the RAM macros, at the slow corner
+and with the constraints of ``syn/gx_top.sdc``. The same run writes the
+inner stages of synthesis that guide the equivalence proof. The checks run
+outside CI, because the netlist takes about 6 minutes to build and the proof
+needs over 13 GB of memory.
+
+.. list-table:: Gate-level checks of the layout build
+   :header-rows: 1
+   :widths: 18 20 62
+
+   * - Check
+     - Make target
+     - What passes
+   * - Top-level test on the RTL
+     - ``make test`` (``gx_top_main_layout``)
+     - The ``main`` test on ``dv/tb/top_layout.f``, with the flop models of
+       the RAMs, passes as every test does.
+   * - Top-level test on the netlist
+     - ``make gate-sim``
+     - ``main`` (``GATE_TEST``) runs first on the RTL and then on the
+       synthesized netlist, under one name and so with one seed. The netlist
+       run uses the kit's cell models without timing and the macro models of
+       ``dv/macros``. It passes when both runs pass and the testbench prints
+       the same lines in both, with the same cycle numbers.
+   * - Reset from unknown state
+     - ``make gate-reset``
+     - ``gx_reset_x_tb`` starts the netlist with every register unknown (four
+       states, no random start), holds reset for 16 cycles, and then checks
+       at each falling clock edge for 800 cycles that every control output is
+       0 or 1. These are ``host_req_credit``, ``host_rsp_valid``,
+       ``flush_done``, the valid and ready outputs of every AXI channel,
+       ``pready``, ``pslverr`` and ``irq``. The host ports and the memories
+       are idle and accept everything, and register 0 is read every 64
+       cycles. Each output that is unknown is named with the first cycle it
+       was seen.
+   * - Equivalence of the synthesized netlist
+     - ``make equiv-synth``
+     - eqcheck exits with 0, as described in ``tools/README.rst``.
+   * - Equivalence of the routed netlist
+     - ``make equiv-routed ROUTED_NETLIST=...``
+     - The same, for the final netlist of the layout flow. The fill, decap
+       and tap cells are dropped, as they carry no logic.
+
+``main`` was chosen because it runs both hosts, both tiers, pins with their
+migrations, a demotion into a reclaimed frame, firewall errors and the
+register and command interface. ``random`` and ``tiering`` fail on the layout
+build for their sizes alone: ``random`` expects 64 pin entries where the
+layout build has 8, and ``tiering`` expects the candidate tables of the small
+build. The layout build has two extents a host, so the accesses of ``main`` to
+extents 2 and 3 become firewall errors there, in the model as in the block.
+
+The netlist run compiles the testbench from ``dv/tb/gate_layout.f``. It leaves
+out the ``zipf`` and ``isolation`` tests, which read signals inside the block
+that a netlist does not keep. In their place, ``dv/tb/gx_tb_netlist_tests.sv``
+fails when either is selected. This drops the offer tally and thresholds of
+the policy engine in ``zipf`` and the bank and channel arbiter probes of
+``isolation``. No other test reads inside the block, so every check of
+``main`` runs on the netlist.
+
+.. list-table:: Results of the gate-level checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Result
+   * - ``gx_top_main_layout`` on the RTL
+     - pass, 48,538 checks, 98,215 cycles
+   * - ``make gate-sim``
+     - pass, 48,538 checks in 454 to 763 s on the netlist, and the same 51
+       lines as the RTL run
+   * - ``make gate-reset``
+     - pass. All 19 control outputs are unknown before reset and none is
+       unknown in the 800 cycles after it.
+   * - ``make equiv-synth``
+     - equivalent, 1,347 s on two threads
+   * - ``make equiv-routed``
+     - not run yet, as the layout flow has not written its final netlist
 
 Status
 ------
