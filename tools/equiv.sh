@@ -7,7 +7,8 @@
 # work folder EQUIV_DIR holds the reference in ref/, and NAME/ with a copy of
 # the netlist and the stages of its synthesis (EQUIV_STAGES), since eqcheck
 # refuses inputs in its own folder and paths through symbolic links. Cells
-# named in EQUIV_PHYSICAL (fill, tap, decap) are dropped from the netlist.
+# named in EQUIV_PHYSICAL (fill, tap, decap) are dropped where the netlist
+# holds them.
 # Only exit 0 of eqcheck passes.
 set -euo pipefail
 
@@ -75,10 +76,17 @@ if [[ -n $stages ]]; then
   cp -r "$stages" "$work/$name/stages"
   hints="hints: ['$name/stages']"
 fi
+
+# Drop only the cells without logic that the netlist holds
+dropped=()
 if [[ ${#physical[@]} -gt 0 ]]; then
-  echo "== equiv $name: physical cells in the netlist"
+  echo "== equiv $name: cells without logic in the netlist"
   for cell in "${physical[@]}"; do
-    printf '   %-24s %s\n' "$cell" "$(grep -cE "^\s*$cell\s" "$work/$name/netlist.v" || true)"
+    count=$(grep -cE "^\s*$cell\s" "$work/$name/netlist.v" || true)
+    printf '   %-24s %s\n' "$cell" "$count"
+    if [[ $count -gt 0 ]]; then
+      dropped+=("$cell")
+    fi
   done
 fi
 
@@ -102,8 +110,8 @@ job=$work/$name.yaml
   echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "clock: $(quoted "${clocks[@]}")"
-  if [[ ${#physical[@]} -gt 0 ]]; then
-    echo "ignored_cells: $(quoted "${physical[@]}")"
+  if [[ ${#dropped[@]} -gt 0 ]]; then
+    echo "ignored_cells: $(quoted "${dropped[@]}")"
   fi
   [[ -n $hints ]] && echo "$hints"
   echo "threads: $threads"
