@@ -13,6 +13,9 @@ SIM_RUN = $(SIM) sim $(SIM_FLAGS) -f "$$TEST_FILES" --top "$$TEST_TOP" --seed "$
   $${TEST_RANDOM_INIT:+--two-state=random:$$TEST_SEED --two-state-module $$TEST_RANDOM_INIT} $$TEST_ARGS
 # Elaboration alone, used to build a mutant copy before its test runs
 SIM_BUILD = $(SIM) elab $(SIM_FLAGS) -f "$$TEST_FILES" --top "$$TEST_TOP"
+# Gate-level simulation on the kit's cell models, without their timing
+GATE_SIM_FLAGS := -nospecify
+GATE_SIM_RUN = $(SIM_RUN) $(GATE_SIM_FLAGS)
 
 # Elaboration check
 # Without --rules chip and --no-latches the check passes latches, loops,
@@ -34,10 +37,6 @@ synth_command = SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_SDC=$(3) SYNTH_OUT=$(4) SY
 # Router, run by the stock flow as its OPENROAD_EXE
 ROUTER := laypnr
 ROUTER_EXE = $(shell command -v $(ROUTER))
-
-# Gate-level simulation on the kit's cell models, without their timing
-GATE_SIM_FLAGS := -nospecify
-GATE_SIM_RUN = $(SIM_RUN) $(GATE_SIM_FLAGS)
 
 # Equivalence
 EQUIV := eqcheck
