@@ -178,16 +178,16 @@ gate-reset: $(GATE_NETLIST)
 	  bash dv/run_tests.sh $(GATE_DIR)/reset/tests.list $(GATE_DIR)/reset
 
 # Equivalence of the layout build's netlists with its RTL
-# The routed netlist comes from the layout flow: set ROUTED_NETLIST to its
-# final netlist. The fill, decap and tap cells of the platform carry no logic
-# and are dropped from it.
+# The routed netlist is the one that make pnr copies to build/pnr/final, or
+# any other given as ROUTED_NETLIST. The fill, decap and tap cells of the
+# platform carry no logic and are dropped where it holds them.
 EQUIV_TOP = $(GATE_TOP)
 EQUIV_FILES = $(GATE_FILES)
 EQUIV_LIBS = $(SYNTH_LIBS)
 EQUIV_CLOCKS := clk
 EQUIV_DIR = $(abspath $(GATE_DIR))/equiv
 EQUIV_BUDGET ?= 3600
-ROUTED_NETLIST ?=
+ROUTED_NETLIST ?= $(BUILD_DIR)/pnr/final/$(GATE_TOP).v
 ROUTED_PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
   DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R \
   DECAPx10_ASAP7_75t_R
@@ -198,7 +198,7 @@ equiv-synth: $(GATE_NETLIST)
 	$(call equiv_netlist,synth,$(GATE_NETLIST),$(GATE_STAGES))
 
 equiv-routed: $(GATE_NETLIST)
-	@test -n "$(ROUTED_NETLIST)" || { echo "error: set ROUTED_NETLIST to the routed netlist" >&2; exit 1; }
+	@test -f "$(ROUTED_NETLIST)" || { echo "error: no routed netlist $(ROUTED_NETLIST), run make pnr" >&2; exit 1; }
 	$(call equiv_netlist,routed,$(ROUTED_NETLIST),$(GATE_STAGES),$(ROUTED_PHYSICAL_CELLS))
 
 check-tools:
