@@ -13,6 +13,9 @@ SIM_RUN = $(SIM) sim $(SIM_FLAGS) -f "$$TEST_FILES" --top "$$TEST_TOP" --seed "$
   $${TEST_RANDOM_INIT:+--two-state=random:$$TEST_SEED --two-state-module $$TEST_RANDOM_INIT} $$TEST_ARGS
 # Elaboration alone, used to build a mutant copy before its test runs
 SIM_BUILD = $(SIM) elab $(SIM_FLAGS) -f "$$TEST_FILES" --top "$$TEST_TOP"
+# Gate-level simulation on the kit's cell models, without their timing
+GATE_SIM_FLAGS := -nospecify
+GATE_SIM_RUN = $(SIM_RUN) $(GATE_SIM_FLAGS)
 
 # Elaboration check
 # Without --rules chip and --no-latches the check passes latches, loops,
@@ -23,10 +26,11 @@ elab_command = $(ELAB) lint --top $(2) $(ELAB_FLAGS) \
   $(if $(CLOCK_GATE_MODULE),--blackbox $(CLOCK_GATE_MODULE)) -f $(1)
 
 # Synthesis and timing, by tools/synth.sh and tools/synth.tcl
-# Arguments: top, file list, constraints, output folder. The libraries and LEF
-# files come from SYNTH_LIBS and SYNTH_LEFS of the Makefile.
+# Arguments: top, file list, constraints, output folder, and optionally a
+# folder for the inner stages that guide the equivalence checker. The
+# libraries and LEF files come from SYNTH_LIBS and SYNTH_LEFS of the Makefile.
 SYNTH := gatesyn
-synth_command = SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_SDC=$(3) SYNTH_OUT=$(4) \
+synth_command = SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_SDC=$(3) SYNTH_OUT=$(4) SYNTH_STAGES=$(5) \
   SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEFS='$(SYNTH_LEFS)' SYNTH_THREADS=$(JOBS) SYNTH=$(SYNTH) \
   bash tools/synth.sh
 
@@ -41,6 +45,14 @@ ROUTER_FLOW_VARS = OPENROAD_EXE=$(ROUTER_EXE) PRE_SYNTH_TCL=$(abspath tools/pnr_
 # Equivalence
 EQUIV := eqcheck
 equiv_command = $(EQUIV) --config $(1)
+
+# Netlist against RTL, by tools/equiv.sh
+# Arguments: name, netlist, stages of its synthesis, cells without logic to
+# drop. The top, file list, libraries and clocks come from EQUIV_TOP,
+# EQUIV_FILES, EQUIV_LIBS and EQUIV_CLOCKS of the Makefile.
+equiv_netlist = EQUIV_TOP=$(EQUIV_TOP) EQUIV_FILES=$(EQUIV_FILES) EQUIV_LIBS='$(EQUIV_LIBS)' \
+  EQUIV_CLOCKS='$(EQUIV_CLOCKS)' EQUIV_DIR=$(EQUIV_DIR) EQUIV_BUDGET=$(EQUIV_BUDGET) \
+  EQUIV_STAGES=$(3) EQUIV_PHYSICAL='$(4)' JOBS=$(JOBS) bash tools/equiv.sh $(1) $(2)
 
 # Tools that make lint, elab and test need
 FLOW_CI_TOOLS := $(SIM) $(ELAB)
