@@ -132,20 +132,22 @@ data corruption or hang.
        high, but no test reuses a tag right after a flush.
    * - Reads past the end of an array
      - Elaboration warning
-     - ``make elab`` passes, but warns that a read can pass the end of six
+     - ``make elab`` passes, but warns that a read can pass the end of five
        arrays whose depths are not powers of two: the 80-word write-data
        buffer of each host port (``u_wdb`` of ``rtl/gx_host_ingress.sv``), the
-       224-word RAMs of each channel's trackers (``rtl/gx_chan_tracker.sv``)
-       and the 224 copy-owned flags of the pool (``rtl/gx_chan_pool.sv``),
+       224-word RAMs of each channel's trackers (``rtl/gx_chan_tracker.sv``),
        the 12-line RAMs and tags of a near channel's copy buffer part
-       (``rtl/gx_copy_buffer.sv``), and the 17 buckets of the share limiter
-       (``rtl/gx_share_limiter.sv``). Every index is produced by a counter or
-       a free list that stays below the depth, and the RAM wrapper asserts in
-       simulation that every enabled address lies below its depth, but no
-       assertion checks the pool flags, the copy tags or the buckets, and a
-       netlist would read any value past the end. The removal index of the
-       hot-page tracker is only as wide as the hosts of the build, and the
-       small build no longer warns on it.
+       (``rtl/gx_copy_buffer.sv``), and the 224 copy records of the class
+       (``borrow_info`` of ``rtl/gx_chan_class.sv``). Every index is produced
+       by a counter or a free list that stays below the depth. The RAM wrapper
+       asserts in simulation that every enabled address lies below its depth,
+       and assertions check the ring indices of the copy buffer tags and the
+       pool index of every copy record read, but a netlist would read any
+       value past the end. The pool's copy marks, the class's write failure
+       marks and the share limiter's 17 buckets no longer warn, because their
+       lookups are padded to the index range or decoded per entry. The removal
+       index of the hot-page tracker is only as wide as the hosts of the
+       build, and the small build no longer warns on it.
    * - Mutant M34
      - Waived
      - M34 (``rtl/gx_hot_table.sv``) breaks a tie of the candidate sort on a

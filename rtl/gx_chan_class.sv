@@ -154,6 +154,7 @@ module gx_chan_class
   class_info_t borrow_info[POOL];
   logic [POOL-1:0] borrow_b_done;
   logic [POOL-1:0] borrow_b_failed;
+  logic [2**BORROW_W-1:0] borrow_b_failed_lookup;
 
   logic read_allow;
   logic write_allow;
@@ -740,6 +741,9 @@ module gx_chan_class
     end
   end
 
+  // Pad the failure marks to the index range
+  assign borrow_b_failed_lookup = (2 ** BORROW_W)'(borrow_b_failed);
+
   // Broadcast the response
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -769,7 +773,7 @@ module gx_chan_class
         cres.kind   <= borrow_info[borrow_b_pick].kind;
         cres.unit   <= borrow_info[borrow_b_pick].unit;
         cres.source <= borrow_info[borrow_b_pick].source;
-        cres.status <= borrow_b_failed[borrow_b_pick] ? GX_CRES_ERROR : GX_CRES_OKAY;
+        cres.status <= borrow_b_failed_lookup[borrow_b_pick] ? GX_CRES_ERROR : GX_CRES_OKAY;
         cres.data   <= '0;
       end else if (send_drop) begin
         cres.kind   <= GX_CLS_COPY_READ;
@@ -783,7 +787,8 @@ module gx_chan_class
 
 `ifndef SYNTHESIS
   a_borrow_pick_done :
-  assert property (@(posedge clk) disable iff (!rst_n) borrow_b_any |-> borrow_b_done[borrow_b_pick]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    borrow_b_any |-> 32'(borrow_b_pick) < POOL && borrow_b_done[borrow_b_pick]);
 
   a_token_room :
   assert property (@(posedge clk) disable iff (!rst_n) token_push |-> token_ready);

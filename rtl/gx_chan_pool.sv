@@ -84,6 +84,7 @@ module gx_chan_pool
   logic [1:0] taken_last;
   logic favor_write;
   logic [POOL-1:0] copy_owned;
+  logic [2**INDEX_W-1:0] copy_owned_lookup;
   logic [COUNT_W-1:0] copy_used;
   logic read_taken;
   logic write_taken;
@@ -172,6 +173,11 @@ module gx_chan_pool
   assign read_ready = read_slot_valid;
   assign write_tracker = write_slot;
   assign write_ready = write_slot_valid;
+
+  // Pad the copy marks to the index range
+  // Class IDs lie past the pool, so a response index can reach the unused
+  // entries, which read as zero.
+  assign copy_owned_lookup = (2 ** INDEX_W)'(copy_owned);
 
   // Read the two oldest free trackers
   assign second_index = (read_index == LAST_INDEX) ? '0 : read_index + INDEX_W'(1);
@@ -286,8 +292,8 @@ module gx_chan_pool
       end
       copy_used <= copy_used + COUNT_W'(copy_read_take) + COUNT_W'(copy_write_take)
           - COUNT_W'(copy_free_valid);
-      r_copy <= r_accept && 32'(r_accept_id) < POOL && copy_owned[INDEX_W'(r_accept_id)];
-      b_copy <= b_accept && 32'(b_accept_id) < POOL && copy_owned[INDEX_W'(b_accept_id)];
+      r_copy <= r_accept && 32'(r_accept_id) < POOL && copy_owned_lookup[INDEX_W'(r_accept_id)];
+      b_copy <= b_accept && 32'(b_accept_id) < POOL && copy_owned_lookup[INDEX_W'(b_accept_id)];
 
       // Count copies like a host without a reservation
       sum = SUM_W'(copy_used);

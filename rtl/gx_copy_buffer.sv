@@ -225,6 +225,10 @@ module gx_copy_buffer
 
       a_one_access :
       assert property (@(posedge clk) disable iff (!rst_n) !(bank_write[bank] && bank_read[bank]));
+
+      a_index_in_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          32'(read_index[bank]) < HALF && 32'(write_index[bank]) < HALF);
 `endif
     end
 

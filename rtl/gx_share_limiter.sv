@@ -76,12 +76,15 @@ module gx_share_limiter #(
       bucket <= '0;
     end else begin
       bucket_age <= bucket_age + 1'b1;
-      if (transfer) begin
-        bucket[bucket_index] <= bucket[bucket_index] + 1'b1;
+      for (int b = 0; b < BUCKETS; b++) begin
+        if (bucket_age == '1 && bucket_next == BUCKET_INDEX_W'(b)) begin
+          bucket[b] <= '0;
+        end else if (transfer && bucket_index == BUCKET_INDEX_W'(b)) begin
+          bucket[b] <= bucket[b] + 1'b1;
+        end
       end
       if (bucket_age == '1) begin
         bucket_index <= bucket_next;
-        bucket[bucket_next] <= '0;
       end
     end
   end
