@@ -170,17 +170,16 @@ data corruption or hang.
    * - Host weights at the channels
      - Failing test
      - ``gx_top_weights_large`` backlogs all eight hosts (weights 1, 1, 2, 2,
-       4, 4, 8, 8) on far channel 0. With reads the channel is valid in every
-       cycle and every host gets its weight share to within 0.1%. With writes
-       the shares are within the tolerance, but AW is valid in only 90.9% of
-       cycles (0.686 AW per cycle where the memory accepts 0.75), so the
-       hosts are held ahead of the channel and the test fails its check that
-       the channel is the narrow point. At a memory that accepts every cycle,
-       the hosts of weight 8 got 25.7% of the AW grants against 26.7%.
-       ``gx_top_weights_small`` (weights 1 and 3) gave each host 50.0% of the
-       grants in each direction with the channel busy in every cycle, at a
-       memory that accepts every cycle. Both stay in ``dv/tests.list`` marked
-       as known issues.
+       4, 4, 8, 8) on far channel 0, behind a memory that takes addresses and
+       data in 75% of cycles at random. With reads every host gets its weight
+       share to within 0.1%. With writes AW is now valid in 100.0% of cycles
+       (0.707 AW per cycle), but the two hosts of weight 8 get 3,719 and 3,714
+       grants where their share is 3,771 with a tolerance of 50 (26.3% against
+       26.7%). Their sub-queues at the channel run empty in about 0.5% of
+       cycles while their requests are still on the way from the banks, and
+       each time the deficit round robin ends their turn. The test stays in
+       ``dv/tests.list`` marked as a known issue. ``gx_top_weights_small``
+       passes since write data no longer waits for its address.
    * - Grant gap after a host ran alone
      - Failing test
      - ``gx_top_alone_then_all_large`` and ``gx_top_alone_then_all_small`` run

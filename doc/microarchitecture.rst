@@ -432,6 +432,13 @@ of two lines only delays a head. Only one class transfer per direction waits
 for acceptance at a time. Room in the copy-read queue rotates between hosts, so
 a host whose only waiting head is a token is not starved.
 
+The AXI port queues two addresses per direction and six write data beats.
+A W beat is offered as soon as its data is queued, in address order, and never
+waits for the handshake of its address, because a subordinate may wait for
+``WVALID`` before it raises ``AWREADY``. The four extra data beats keep write
+addresses issuing while the subordinate takes data more slowly than
+addresses.
+
 The rate counters of *Channel sharing* in the interface specification are kept
 by ``gx_rate_tier``, one instance in the arbiter of each remap bank and one in
 each host arbiter of a channel (reads and writes). The upper tier is the set of

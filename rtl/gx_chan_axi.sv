@@ -50,9 +50,10 @@ module gx_chan_axi
   localparam int unsigned POOL = CFG.trackers - CFG.table_trackers - CFG.copy_trackers;
   localparam int unsigned AX_DEPTH = 2;
   localparam int unsigned AX_COUNT_W = $clog2(AX_DEPTH + 1);
-  localparam int unsigned W_DEPTH = 4;
+  // The W queue holds four lines more than the AW queue, so that addresses
+  // keep issuing while the subordinate takes data more slowly than addresses.
+  localparam int unsigned W_DEPTH = AX_DEPTH + 4;
   localparam int unsigned W_COUNT_W = $clog2(W_DEPTH + 1);
-  localparam int unsigned AHEAD_W = 4;
   localparam logic [3:0] AXI_CACHE_NONE = 4'b0000;
   localparam logic [3:0] AXI_QOS_HOST = 4'd0;
   localparam logic [3:0] AXI_QOS_CLASS = 4'd1;
@@ -78,7 +79,6 @@ module gx_chan_axi
   logic w_valid;
   gx_axi_w_t w_head;
   logic [W_COUNT_W-1:0] w_count;
-  logic [AHEAD_W-1:0] aw_ahead;
   logic ar_fire;
   logic aw_fire;
   logic w_fire;
@@ -160,20 +160,14 @@ module gx_chan_axi
       .count(w_count)
   );
 
-  // Hold each W until its address has been accepted
+  // Offer each W as soon as its data is queued
+  // A subordinate may wait for WVALID before it raises AWREADY, so W never
+  // waits for its address handshake. W keeps the order of the addresses.
   assign ar_fire = ar_valid && axi_rsp.ar_ready;
   assign aw_fire = aw_valid && axi_rsp.aw_ready;
-  assign w_fire = w_valid && (aw_ahead != '0) && axi_rsp.w_ready;
+  assign w_fire = w_valid && axi_rsp.w_ready;
   assign ar_class_transfer = ar_fire && ar_head.class_traffic;
   assign aw_class_transfer = aw_fire && aw_head.class_traffic;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_ahead <= '0;
-    end else begin
-      aw_ahead <= aw_ahead + AHEAD_W'(aw_fire) - AHEAD_W'(w_fire);
-    end
-  end
 
   // Drive the manager port
   always_comb begin
@@ -194,7 +188,7 @@ module gx_chan_axi
     axi_req.aw.burst = GX_AXI_BURST_INCR;
     axi_req.aw.cache = AXI_CACHE_NONE;
     axi_req.aw.qos = aw_head.class_traffic ? AXI_QOS_CLASS : AXI_QOS_HOST;
-    axi_req.w_valid = w_valid && (aw_ahead != '0);
+    axi_req.w_valid = w_valid;
     axi_req.w = w_head;
     axi_req.r_ready = response_ready;
     axi_req.b_ready = response_ready;
@@ -255,9 +249,6 @@ module gx_chan_axi
     axi_req.w_valid && !axi_rsp.w_ready |=> axi_req.w_valid && $stable(
       axi_req.w
   ));
-
-  a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_req.w_valid |-> aw_ahead != '0);
 
   a_w_stage_room :
   assert property (@(posedge clk) disable iff (!rst_n) w_stage_valid |-> w_push_ready);

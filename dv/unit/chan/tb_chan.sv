@@ -152,6 +152,7 @@ module tb;
       .poison_mask(poison_mask),
       .poison_match(poison_match),
       .poison_enable(poison_enable),
+      .aw_after_w(1'b0),
       .errors(memory_errors),
       .outstanding(memory_outstanding)
   );

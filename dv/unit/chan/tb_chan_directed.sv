@@ -24,14 +24,22 @@ module tb_chan_directed;
   localparam int OFFSET_SPAN = 8;
   localparam int HOLD_HOST = 3;
 
+  // Writes of the data-path tests, and the address share they must keep
+  localparam int ORDER_WRITES = 16;
+  localparam int BACKLOG_HOSTS = 4;
+  localparam int BACKLOG_WRITES = 256;
+  localparam int BACKLOG_READY = 50;
+  localparam int BACKLOG_WINDOW = 1000;
+  localparam real BACKLOG_AW_MIN = 0.95;
+
   typedef struct packed {
-    logic write;
+    logic  write;
     line_t data;
   } expect_t;
 
   // Clock and reset
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
   longint cycle = 0;
   always #1 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -100,6 +108,8 @@ module tb_chan_directed;
   // Memory with a fixed latency
   int unsigned memory_errors;
   int unsigned memory_outstanding;
+  int unsigned memory_ready = 100;
+  logic memory_aw_after_w = 1'b0;
 
   tb_chan_mem #(
       .MAX_OUTSTANDING(256),
@@ -112,10 +122,11 @@ module tb_chan_directed;
       .latency_min(8),
       .latency_max(8),
       .b_delay_max(2),
-      .ready_percent(100),
+      .ready_percent(memory_ready),
       .poison_mask('0),
       .poison_match('0),
       .poison_enable(1'b0),
+      .aw_after_w(memory_aw_after_w),
       .errors(memory_errors),
       .outstanding(memory_outstanding)
   );
@@ -278,8 +289,8 @@ module tb_chan_directed;
     end
     delivered[key] = delivered.exists(key) ? delivered[key] + 1 : 1;
     if (delivered[key] > 1) begin
-      fail($sformatf("completion host %0d tag %0d delivered %0d times", cpl.host, cpl.tag,
-                     delivered[key]));
+      fail($sformatf(
+           "completion host %0d tag %0d delivered %0d times", cpl.host, cpl.tag, delivered[key]));
     end
     if ((cpl.op == GX_OP_WRITE) != expected[key].write) begin
       fail($sformatf("completion host %0d tag %0d has the wrong op", cpl.host, cpl.tag));
@@ -301,8 +312,8 @@ module tb_chan_directed;
       last_waiting <= 1'b0;
     end else begin
       if (last_waiting && !cpl_valid) begin
-        fail($sformatf("waiting completion host %0d tag %0d withdrawn", last_cpl.host,
-                       last_cpl.tag));
+        fail($sformatf("waiting completion host %0d tag %0d withdrawn", last_cpl.host, last_cpl.tag
+             ));
       end else if (last_waiting && cpl != last_cpl) begin
         fail($sformatf("waiting completion host %0d tag %0d changed", last_cpl.host, last_cpl.tag));
       end
@@ -323,8 +334,8 @@ module tb_chan_directed;
     end
     if (claimed > POOL && !over_reported) begin
       over_reported = 1'b1;
-      fail($sformatf("trackers held and reserved add up to %0d, above the pool of %0d", claimed,
-                     POOL));
+      fail($sformatf(
+           "trackers held and reserved add up to %0d, above the pool of %0d", claimed, POOL));
     end
   endtask
 
@@ -360,8 +371,8 @@ module tb_chan_directed;
     end
     repeat (20) @(posedge clk);
     if (delivered.size() != expected.size()) begin
-      fail($sformatf("%s: %0d of %0d completions delivered", name, delivered.size(),
-                     expected.size()));
+      fail($sformatf("%s: %0d of %0d completions delivered", name, delivered.size(), expected.size()
+           ));
     end
     if (memory_errors != 0) begin
       fail($sformatf("%s: memory model reported %0d protocol errors", name, memory_errors));
@@ -410,8 +421,13 @@ module tb_chan_directed;
       end
       repeat (SETTLE_CYCLES) @(posedge clk);
       if (held[READ_HOST] != OPEN_TRACKERS - 1) begin
-        fail($sformatf("offset %0d: host %0d holds %0d trackers after the fill, expected %0d",
-                       offset, READ_HOST, held[READ_HOST], OPEN_TRACKERS - 1));
+        fail($sformatf(
+             "offset %0d: host %0d holds %0d trackers after the fill, expected %0d",
+             offset,
+             READ_HOST,
+             held[READ_HOST],
+             OPEN_TRACKERS - 1
+             ));
       end
 
       // Offer the read and the write
@@ -430,8 +446,12 @@ module tb_chan_directed;
       $display("%0t offset %0d: read host holds %0d, write host holds %0d", $time, offset,
                held[READ_HOST], held[WRITE_HOST]);
       if (granted != OPEN_TRACKERS) begin
-        fail($sformatf("offset %0d: the open hosts hold %0d trackers, expected %0d", offset,
-                       granted, OPEN_TRACKERS));
+        fail($sformatf(
+             "offset %0d: the open hosts hold %0d trackers, expected %0d",
+             offset,
+             granted,
+             OPEN_TRACKERS
+             ));
       end
 
       // Release the egress, and the waiting side takes its tracker
@@ -459,15 +479,15 @@ module tb_chan_directed;
       egress_open = '1;
       reset_block();
       caddr = host_line(HOLD_HOST, 5, i);
-      key = key_of(HOLD_HOST, 7);
+      key   = key_of(HOLD_HOST, 7);
       @(negedge clk);
       queue(HOLD_HOST, 1'b0, 7, caddr);
 
       // Close the egress in the cycle the completion appears
       do @(negedge clk); while (!cpl_valid);
       if (cpl.host != GX_HOST_W'(HOLD_HOST) || cpl.tag != GX_TAG_W'(7)) begin
-        fail($sformatf("hold %0d: completion of host %0d tag %0d offered", holds[i], cpl.host,
-                       cpl.tag));
+        fail($sformatf(
+             "hold %0d: completion of host %0d tag %0d offered", holds[i], cpl.host, cpl.tag));
       end
       egress_open[HOLD_HOST] = 1'b0;
       repeat (holds[i]) @(negedge clk);
@@ -479,14 +499,76 @@ module tb_chan_directed;
       end
       drain($sformatf("hold %0d", holds[i]));
       if (!delivered.exists(key) || delivered[key] != 1) begin
-        fail($sformatf("hold %0d: completion delivered %0d times", holds[i],
-                       delivered.exists(key) ? delivered[key] : 0));
+        fail($sformatf(
+             "hold %0d: completion delivered %0d times",
+             holds[i],
+             delivered.exists(
+                 key
+             ) ? delivered[key] : 0
+             ));
       end
     end
     if (!bypass_held_seen) begin
       fail("no bypassed completion waited at a closed egress");
     end
     end_test("held bypass");
+  endtask
+
+  // A subordinate that waits for write data before it takes the address
+  task automatic test_data_before_address();
+    begin_test("data before address");
+    for (int h = 0; h < HOSTS; h++) begin
+      reserve[h] = 0;
+    end
+    @(negedge clk);
+    egress_open = '1;
+    memory_aw_after_w = 1'b1;
+    reset_block();
+    @(negedge clk);
+    for (int i = 0; i < ORDER_WRITES; i++) begin
+      queue(i % HOSTS, 1'b1, i, host_line(i % HOSTS, 10 + i, i));
+    end
+    drain("data before address");
+    memory_aw_after_w = 1'b0;
+    end_test("data before address");
+  endtask
+
+  // Backlogged writes at a memory that takes addresses and data at random
+  // Data beats that lag their addresses must not hold further addresses back.
+  task automatic test_write_backlog();
+    int unsigned valid_cycles;
+    real busy;
+    begin_test("write backlog");
+    for (int h = 0; h < HOSTS; h++) begin
+      reserve[h] = 0;
+    end
+    @(negedge clk);
+    egress_open  = '1;
+    memory_ready = BACKLOG_READY;
+    reset_block();
+    @(negedge clk);
+    for (int i = 0; i < BACKLOG_WRITES; i++) begin
+      for (int h = 0; h < BACKLOG_HOSTS; h++) begin
+        queue(h, 1'b1, i, host_line(h, 20 + i / 64, i % 64));
+      end
+    end
+    repeat (SETTLE_CYCLES) @(posedge clk);
+    valid_cycles = 0;
+    for (int c = 0; c < BACKLOG_WINDOW; c++) begin
+      @(posedge clk);
+      if (axi_req.aw_valid) begin
+        valid_cycles++;
+      end
+    end
+    busy = real'(valid_cycles) / real'(BACKLOG_WINDOW);
+    $display("%0t write backlog: AW valid in %.1f%% of %0d cycles", $time, 100.0 * busy,
+             BACKLOG_WINDOW);
+    if (busy < BACKLOG_AW_MIN) begin
+      fail($sformatf("AW valid in only %.1f%% of cycles with writes queued", 100.0 * busy));
+    end
+    memory_ready = 100;
+    drain("write backlog");
+    end_test("write backlog");
   endtask
 
   initial begin
@@ -501,6 +583,8 @@ module tb_chan_directed;
     end
     if (only == "" || only == "held_bypass") test_held_bypass();
     if (only == "" || only == "pool_contention") test_pool_contention();
+    if (only == "" || only == "data_before_address") test_data_before_address();
+    if (only == "" || only == "write_backlog") test_write_backlog();
     $display("%0d passed, %0d failed", passed_tests, failed_tests);
     $finish;
   end

@@ -20,6 +20,8 @@ module tb_chan_mem
     input caddr_t      poison_mask,
     input caddr_t      poison_match,
     input logic        poison_enable,
+    // Raise AWREADY only while a W beat waits for its address
+    input logic        aw_after_w,
 
     output int unsigned errors,
     output int unsigned outstanding
@@ -41,6 +43,11 @@ module tb_chan_mem
   } address_t;
 
   typedef struct packed {
+    line_t data;
+    strb_t strb;
+  } data_t;
+
+  typedef struct packed {
     logic [GX_AXI_ID_W-1:0] id;
     caddr_t caddr;
     logic [31:0] apply_time;
@@ -51,10 +58,16 @@ module tb_chan_mem
     strb_t strb;
   } write_t;
 
+  // Addresses and data beats held apart, as in a subordinate with small
+  // write buffers
+  localparam int unsigned AW_WAITING_MAX = 4;
+  localparam int unsigned W_WAITING_MAX = 4;
+
   line_t memory[caddr_t];
   read_t reads[$];
   write_t writes[$];
   address_t aw_waiting[$];
+  data_t w_waiting[$];
   logic [31:0] now;
   logic [63:0] rng;
 
@@ -118,6 +131,7 @@ module tb_chan_mem
       reads.delete();
       writes.delete();
       aw_waiting.delete();
+      w_waiting.delete();
       memory.delete();
       now <= '0;
       axi_rsp <= '0;
@@ -147,27 +161,30 @@ module tb_chan_mem
         aw_waiting.push_back('{id: axi_req.aw.id, caddr: axi_req.aw.addr[GX_AXI_ADDR_W-1:6]});
       end
       if (axi_req.w_valid && axi_rsp.w_ready) begin
-        if (aw_waiting.size() == 0) begin
-          complain("W beat before its AW");
-        end else begin
-          write_t write;
-          int unsigned latency;
-          address_t address;
-          address = aw_waiting.pop_front();
-          if (!axi_req.w.last) begin
-            complain("W without last");
-          end
-          latency = draw(latency_min, latency_max);
-          write = '0;
-          write.id = address.id;
-          write.caddr = address.caddr;
-          write.apply_time = now + 32'(draw(1, latency));
-          write.response_time = write.apply_time + 32'(draw(0, b_delay_max));
-          write.failed = poisoned(address.caddr);
-          write.data = axi_req.w.data;
-          write.strb = axi_req.w.strb;
-          writes.push_back(write);
+        if (!axi_req.w.last) begin
+          complain("W without last");
         end
+        w_waiting.push_back('{data: axi_req.w.data, strb: axi_req.w.strb});
+      end
+
+      // Pair addresses and data in their order
+      while (aw_waiting.size() != 0 && w_waiting.size() != 0) begin
+        write_t write;
+        int unsigned latency;
+        address_t address;
+        data_t beat;
+        address = aw_waiting.pop_front();
+        beat = w_waiting.pop_front();
+        latency = draw(latency_min, latency_max);
+        write = '0;
+        write.id = address.id;
+        write.caddr = address.caddr;
+        write.apply_time = now + 32'(draw(1, latency));
+        write.response_time = write.apply_time + 32'(draw(0, b_delay_max));
+        write.failed = poisoned(address.caddr);
+        write.data = beat.data;
+        write.strb = beat.strb;
+        writes.push_back(write);
       end
 
       // Retire accepted responses
@@ -264,10 +281,11 @@ module tb_chan_mem
           1, 100
       ) <= ready_percent);
       axi_rsp.aw_ready <= (reads.size() + writes.size() + aw_waiting.size() < MAX_OUTSTANDING)
-          && (draw(
+          && (aw_waiting.size() < AW_WAITING_MAX)
+          && (!aw_after_w || w_waiting.size() > aw_waiting.size()) && (draw(
           1, 100
       ) <= ready_percent);
-      axi_rsp.w_ready <= (draw(1, 100) <= ready_percent);
+      axi_rsp.w_ready <= (w_waiting.size() < W_WAITING_MAX) && (draw(1, 100) <= ready_percent);
     end
   end
 

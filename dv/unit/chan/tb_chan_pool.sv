@@ -103,6 +103,7 @@ module tb_chan_pool;
       .poison_mask('0),
       .poison_match('0),
       .poison_enable(1'b0),
+      .aw_after_w(1'b0),
       .errors(memory_errors),
       .outstanding(memory_outstanding)
   );
