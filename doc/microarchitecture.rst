@@ -432,6 +432,15 @@ of two lines only delays a head. Only one class transfer per direction waits
 for acceptance at a time. Room in the copy-read queue rotates between hosts, so
 a host whose only waiting head is a token is not starved.
 
+Completions leave the channel on two ports, one for reads and one for writes,
+so a channel that issues a read and a write in every cycle also frees two
+trackers in every cycle. Each host's egress takes one completion per channel
+and cycle, so the two ports never address the same host in one cycle, and the
+read port picks its host first. A host that took a completion is presented
+again in the next cycle only when no other host waits on that port, because
+its egress may not be ready right after a take. The channel drives one
+completion bus per host, and the data of every bus comes from the read port.
+
 The AXI port queues two addresses per direction and six write data beats.
 A W beat is offered as soon as its data is queued, in address order, and never
 waits for the handshake of its address, because a subordinate may wait for

@@ -37,9 +37,9 @@ module gx_chan
     input  logic      [CFG.hosts-1:0] wdb_read_grant,
     input  gx_wdata_t [CFG.hosts-1:0] wdb_read_data,
 
-    // Completions
-    output logic                    cpl_valid,
-    output gx_cpl_t                 cpl,
+    // Completions, one bus per host
+    output logic    [CFG.hosts-1:0] cpl_valid,
+    output gx_cpl_t [CFG.hosts-1:0] cpl,
     input  logic    [CFG.hosts-1:0] cpl_ready,
 
     output logic [GX_EPOCHS-1:0][1:0] epoch_done,
@@ -197,10 +197,12 @@ module gx_chan
   logic r_host;
   logic b_host;
 
-  // Tracker returned to the pool
-  logic free_valid;
-  logic [HOST_W-1:0] free_host;
-  logic [TRACKER_W-1:0] free_tracker;
+  // Completions of the read and write ports, and their trackers
+  logic [1:0] port_cpl_valid;
+  gx_cpl_t [1:0] port_cpl;
+  logic [1:0] free_valid;
+  logic [1:0][HOST_W-1:0] free_host;
+  logic [1:0][TRACKER_W-1:0] free_tracker;
 
   // Unpack per-host settings
   always_comb begin
@@ -535,8 +537,8 @@ module gx_chan
       .b_valid(b_host),
       .b_id(b_id),
       .b_error(b_error),
-      .cpl_valid(cpl_valid),
-      .cpl(cpl),
+      .cpl_valid(port_cpl_valid),
+      .cpl(port_cpl),
       .cpl_ready(cpl_ready),
       .free_valid(free_valid),
       .free_host(free_host),
@@ -545,6 +547,19 @@ module gx_chan
       .fault_valid(fault_valid),
       .fault(fault)
   );
+
+  // Route each port's completion to its host
+  // The ports never address one host in the same cycle. Only reads carry
+  // data, so every bus takes its data from the read port.
+  always_comb begin
+    for (int h = 0; h < HOSTS; h++) begin
+      logic read_here;
+      read_here = port_cpl_valid[0] && port_cpl[0].host == GX_HOST_W'(h);
+      cpl_valid[h] = read_here || (port_cpl_valid[1] && port_cpl[1].host == GX_HOST_W'(h));
+      cpl[h] = read_here ? port_cpl[0] : port_cpl[1];
+      cpl[h].data = port_cpl[0].data;
+    end
+  end
 
   // Schedule class traffic
   gx_chan_class #(
@@ -693,6 +708,10 @@ module gx_chan
   a_drop_is_destination :
   assert property (@(posedge clk) disable iff (!rst_n)
     write_valid && write_drop |-> write_entry.held && write_entry.dest);
+
+  a_cpl_one_port_per_host :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_cpl_valid == 2'b11 |-> port_cpl[0].host != port_cpl[1].host);
 
   a_release_one_per_side :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(queue_pop) <= 2);

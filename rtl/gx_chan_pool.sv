@@ -29,10 +29,10 @@ module gx_chan_pool
     output logic                                                         write_ready,
     input  logic                                                         write_take,
 
-    // Tracker returned when its completion is taken
-    input logic                             free_valid,
-    input logic [   gx_log2(CFG.hosts)-1:0] free_host,
-    input logic [gx_log2(CFG.trackers)-1:0] free_tracker,
+    // Trackers returned when their completions are taken, up to two a cycle
+    input logic [1:0]                            free_valid,
+    input logic [1:0][   gx_log2(CFG.hosts)-1:0] free_host,
+    input logic [1:0][gx_log2(CFG.trackers)-1:0] free_tracker,
 
     // Copies above the class trackers, taking a side's tracker
     output logic                             copy_read_ok,
@@ -237,14 +237,24 @@ module gx_chan_pool
       b_copy <= 1'b0;
     end else begin
       logic [  SUM_W-1:0] sum;
+      logic [INDEX_W-1:0] host_index;
       logic [INDEX_W-1:0] copy_index;
 
-      // Append the host tracker first, then the copy tracker
-      copy_index = free_valid ? ((write_index == LAST_INDEX) ? '0 : write_index + INDEX_W'(1))
-          : write_index;
+      // Append the host trackers first, then the copy tracker
+      host_index = (write_index == LAST_INDEX) ? '0 : write_index + INDEX_W'(1);
+      if (!free_valid[0]) begin
+        host_index = write_index;
+      end
+      copy_index = (host_index == LAST_INDEX) ? '0 : host_index + INDEX_W'(1);
+      if (!free_valid[1]) begin
+        copy_index = host_index;
+      end
       for (int i = 0; i < POOL; i++) begin
-        if (free_valid && write_index == INDEX_W'(i)) begin
-          free_list[i] <= free_tracker;
+        if (free_valid[0] && write_index == INDEX_W'(i)) begin
+          free_list[i] <= free_tracker[0];
+        end
+        if (free_valid[1] && host_index == INDEX_W'(i)) begin
+          free_list[i] <= free_tracker[1];
         end
         if (copy_free_valid && copy_index == INDEX_W'(i)) begin
           free_list[i] <= copy_free_tracker;
@@ -260,8 +270,8 @@ module gx_chan_pool
       end else if (read_refill || write_refill) begin
         read_index <= second_index;
       end
-      count <= count + COUNT_W'(free_valid) + COUNT_W'(copy_free_valid) - COUNT_W'(read_refill)
-          - COUNT_W'(write_refill);
+      count <= count + COUNT_W'(free_valid[0]) + COUNT_W'(free_valid[1])
+          + COUNT_W'(copy_free_valid) - COUNT_W'(read_refill) - COUNT_W'(write_refill);
 
       // Keep each slot also as a one-hot word for the per-tracker enables
       if (read_refill) begin
@@ -279,7 +289,8 @@ module gx_chan_pool
         used[h] <= used[h]
             + USED_W'(read_take && read_host == HOST_W'(h))
             + USED_W'(write_take && write_host == HOST_W'(h))
-            - USED_W'(free_valid && free_host == HOST_W'(h));
+            - USED_W'(free_valid[0] && free_host[0] == HOST_W'(h))
+            - USED_W'(free_valid[1] && free_host[1] == HOST_W'(h));
       end
 
       // Mark the trackers that copies hold
@@ -329,8 +340,25 @@ module gx_chan_pool
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(count) + 32'(read_slot_valid) + 32'(write_slot_valid) <= POOL);
 
-  a_free_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> used[free_host] != '0);
+  for (genvar f = 0; f < 2; f++) begin : g_free_checks
+    a_free_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid[f] |-> 32'(used[free_host[f]])
+      >= 32'(free_valid[0] && free_host[0] == free_host[f])
+      + 32'(free_valid[1] && free_host[1] == free_host[f]));
+
+    a_host_free_not_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid[f] |-> 32'(free_tracker[f]) < POOL && !copy_owned[INDEX_W'(free_tracker[f])]);
+
+    a_frees_distinct :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid[f] && copy_free_valid |-> free_tracker[f] != copy_free_tracker);
+  end
+
+  a_host_frees_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free_valid[0] && free_valid[1] |-> free_tracker[0] != free_tracker[1]);
 
   a_copy_read_take :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -345,19 +373,10 @@ module gx_chan_pool
     copy_free_valid |-> 32'(copy_free_tracker) < POOL
     && copy_owned[INDEX_W'(copy_free_tracker)]);
 
-  a_host_free_not_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    free_valid |-> !copy_owned[INDEX_W'(free_tracker)]);
-
-  a_frees_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    free_valid && copy_free_valid |-> free_tracker != copy_free_tracker);
 
   a_copy_used_matches :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(copy_used) == $countones(copy_owned));
 
-  a_free_pool_tracker :
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> 32'(free_tracker) < POOL);
 
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -60,15 +60,16 @@ module gx_chan_tracker
     input logic [gx_log2(CFG.trackers)-1:0] b_id,
     input logic                             b_error,
 
-    // Completions to the egress
-    output logic                    cpl_valid,
-    output gx_cpl_t                 cpl,
+    // Completions to the egress, reads on port 0 and writes on port 1
+    // The two ports never show the same host in one cycle.
+    output logic    [          1:0] cpl_valid,
+    output gx_cpl_t [          1:0] cpl,
     input  logic    [CFG.hosts-1:0] cpl_ready,
 
-    // Tracker returned to the pool
-    output logic                             free_valid,
-    output logic [   gx_log2(CFG.hosts)-1:0] free_host,
-    output logic [gx_log2(CFG.trackers)-1:0] free_tracker,
+    // Trackers returned to the pool, one per port
+    output logic [1:0]                            free_valid,
+    output logic [1:0][   gx_log2(CFG.hosts)-1:0] free_host,
+    output logic [1:0][gx_log2(CFG.trackers)-1:0] free_tracker,
 
     output logic [GX_EPOCHS-1:0][1:0] epoch_done,
 
@@ -84,8 +85,11 @@ module gx_chan_tracker
   localparam int unsigned POOL_W = $clog2(POOL);
   localparam int unsigned TREE = 2 ** POOL_W;
   localparam int unsigned EVENTS = 3;
+  localparam int unsigned SIDES = 2;
+  localparam int unsigned READ_SIDE = 0;
+  localparam int unsigned WRITE_SIDE = 1;
   localparam int unsigned LOOKUP_W = HOST_W + GX_TAG_W + GX_EPOCH_W;
-  localparam int unsigned PICK_W = 3 + GX_TAG_W;
+  localparam int unsigned PICK_W = 2 + GX_TAG_W;
 
   typedef struct packed {
     logic [HOST_W-1:0]   host;
@@ -103,15 +107,15 @@ module gx_chan_tracker
   logic [GX_EPOCH_W-1:0] epoch[POOL];
   logic [TRACKER_W-1:0] link[POOL];
 
-  // Per-host completion lists
-  logic [TRACKER_W-1:0] list_head[HOSTS];
-  logic [TRACKER_W-1:0] list_tail[HOSTS];
-  logic [COUNT_W-1:0] list_count[HOSTS];
+  // Per-host completion lists of each side
+  logic [TRACKER_W-1:0] list_head[SIDES][HOSTS];
+  logic [TRACKER_W-1:0] list_tail[SIDES][HOSTS];
+  logic [COUNT_W-1:0] list_count[SIDES][HOSTS];
 
   logic [POOL_W-1:0] r_index;
   logic [POOL_W-1:0] b_index;
-  logic [POOL_W-1:0] pick_index;
-  logic [HOST_W-1:0] cpl_host;
+  logic [SIDES-1:0][POOL_W-1:0] pick_index;
+  logic [SIDES-1:0][HOST_W-1:0] cpl_host;
   logic [LOOKUP_W-1:0] r_lookup;
   logic [LOOKUP_W-1:0] b_lookup;
   logic [HOST_W-1:0] r_owner;
@@ -120,11 +124,10 @@ module gx_chan_tracker
   logic [HOST_W-1:0] b_owner;
   logic [GX_TAG_W-1:0] b_tag;
   logic [GX_EPOCH_W-1:0] b_epoch;
-  logic pick_write;
-  logic pick_pair;
-  logic pick_error;
-  logic [GX_TAG_W-1:0] pick_tag;
-  logic [HOSTS-1:0][TRACKER_W-1:0] head_link;
+  logic [SIDES-1:0] pick_pair;
+  logic [SIDES-1:0] pick_error;
+  logic [SIDES-1:0][GX_TAG_W-1:0] pick_tag;
+  logic [SIDES-1:0][HOSTS-1:0][TRACKER_W-1:0] head_link;
   logic [POOL-1:0] read_match;
   logic [POOL-1:0] write_match;
 
@@ -132,6 +135,7 @@ module gx_chan_tracker
   logic [HOST_W-1:0] drop_host;
   logic [TRACKER_W-1:0] drop_tracker;
   logic [EVENTS-1:0] event_valid;
+  logic [EVENTS-1:0] event_side;
   logic [EVENTS-1:0][HOST_W-1:0] event_host;
   logic [EVENTS-1:0][TRACKER_W-1:0] event_tracker;
   logic [EVENTS-1:0] link_valid;
@@ -140,20 +144,24 @@ module gx_chan_tracker
   logic [EVENTS-1:0][TRACKER_W-1:0] pending_link_address;
   logic [EVENTS-1:0][TRACKER_W-1:0] pending_link;
 
-  logic output_free;
-  logic [HOSTS-1:0] pick_request;
-  logic [HOSTS-1:0] pick_grant;
-  logic [HOST_W-1:0] pick_host;
-  logic pick_valid;
-  logic pick;
-  logic [TRACKER_W-1:0] pick_tracker;
-  logic taken;
+  logic [SIDES-1:0] output_free;
+  logic [SIDES-1:0] keeps;
+  logic [HOSTS-1:0] just_taken;
+  logic [SIDES-1:0][HOSTS-1:0] pick_open;
+  logic [SIDES-1:0][HOSTS-1:0] pick_request;
+  logic [SIDES-1:0][HOSTS-1:0] pick_grant;
+  logic [SIDES-1:0][HOST_W-1:0] pick_host;
+  logic [SIDES-1:0] pick;
+  logic [SIDES-1:0][TRACKER_W-1:0] pick_tracker;
+  logic [SIDES-1:0] taken;
+  logic read_next_valid;
+  logic [HOST_W-1:0] read_next_host;
 
   logic bypass;
-  logic cpl_hold;
+  logic [SIDES-1:0] cpl_hold;
   logic cpl_bypass;
-  logic [TRACKER_W-1:0] cpl_tracker;
-  gx_cpl_t cpl_info;
+  logic [SIDES-1:0][TRACKER_W-1:0] cpl_tracker;
+  gx_cpl_t [SIDES-1:0] cpl_info;
   logic buffer_read;
   logic [GX_DATA_W-1:0] buffer_data;
   logic cpl_kept;
@@ -232,8 +240,12 @@ module gx_chan_tracker
   // Narrow the indices
   assign r_index = POOL_W'(r_id);
   assign b_index = POOL_W'(b_id);
-  assign pick_index = POOL_W'(pick_tracker);
-  assign cpl_host = HOST_W'(cpl.host);
+  always_comb begin
+    for (int side = 0; side < SIDES; side++) begin
+      pick_index[side] = POOL_W'(pick_tracker[side]);
+      cpl_host[side]   = HOST_W'(cpl_info[side].host);
+    end
+  end
 
   // Look up the owner of an accepted beat
   // The lookup is made on the beat as it is taken and registered with it, so
@@ -257,26 +269,30 @@ module gx_chan_tracker
     end
   end
 
-  // Read the tracker arrays
+  // Read the tracker arrays for each side's pick
   always_comb begin
-    logic [PICK_W-1:0] picked;
-    picked = '0;
-    for (int t = 0; t < POOL; t++) begin
-      picked |= {is_write[t], pair[t], error[t], tag[t]} & {PICK_W{pick_index == POOL_W'(t)}};
+    for (int side = 0; side < SIDES; side++) begin
+      logic [PICK_W-1:0] picked;
+      picked = '0;
+      for (int t = 0; t < POOL; t++) begin
+        picked |= {pair[t], error[t], tag[t]} & {PICK_W{pick_index[side] == POOL_W'(t)}};
+      end
+      {pick_pair[side], pick_error[side], pick_tag[side]} = picked;
     end
-    {pick_write, pick_pair, pick_error, pick_tag} = picked;
   end
 
   // Read each list head's link, forwarding a link still on its way in
   always_comb begin
-    for (int h = 0; h < HOSTS; h++) begin
-      head_link[h] = '0;
-      for (int t = 0; t < POOL; t++) begin
-        head_link[h] |= link[t] & {TRACKER_W{POOL_W'(list_head[h]) == POOL_W'(t)}};
-      end
-      for (int i = 0; i < EVENTS; i++) begin
-        if (pending_link_valid[i] && pending_link_address[i] == list_head[h]) begin
-          head_link[h] = pending_link[i];
+    for (int side = 0; side < SIDES; side++) begin
+      for (int h = 0; h < HOSTS; h++) begin
+        head_link[side][h] = '0;
+        for (int t = 0; t < POOL; t++) begin
+          head_link[side][h] |= link[t] & {TRACKER_W{POOL_W'(list_head[side][h]) == POOL_W'(t)}};
+        end
+        for (int i = 0; i < EVENTS; i++) begin
+          if (pending_link_valid[i] && pending_link_address[i] == list_head[side][h]) begin
+            head_link[side][h] = pending_link[i];
+          end
         end
       end
     end
@@ -284,12 +300,15 @@ module gx_chan_tracker
 
   // Order the completion events
   assign event_valid[0] = r_valid && !bypass;
+  assign event_side[0] = 1'(READ_SIDE);
   assign event_host[0] = r_owner;
   assign event_tracker[0] = r_id;
   assign event_valid[1] = b_valid;
+  assign event_side[1] = 1'(WRITE_SIDE);
   assign event_host[1] = b_owner;
   assign event_tracker[1] = b_id;
   assign event_valid[2] = drop_valid;
+  assign event_side[2] = 1'(WRITE_SIDE);
   assign event_host[2] = drop_host;
   assign event_tracker[2] = drop_tracker;
 
@@ -306,39 +325,73 @@ module gx_chan_tracker
     end
   end
 
-  // Pick a completion for a host that can take one
-  // The host taken this cycle is skipped. Its cpl_ready may fall after the
-  // take, and a completion presented to it next cycle would block the others.
-  assign output_free = !cpl_valid || cpl_ready[cpl_host];
+  // Pick a completion of each side for a host that can take one
+  // Hosts taken this cycle come last. Their cpl_ready may fall after the take,
+  // and a completion presented to them next cycle would hold up the others.
+  // The read side picks first, and the write side leaves out the host that
+  // the read side will present, because both share that host's egress port.
+  assign taken[READ_SIDE]  = cpl_valid[READ_SIDE] && cpl_ready[cpl_host[READ_SIDE]];
+  assign taken[WRITE_SIDE] = cpl_valid[WRITE_SIDE] && cpl_ready[cpl_host[WRITE_SIDE]];
 
   always_comb begin
+    for (int side = 0; side < SIDES; side++) begin
+      output_free[side] = !cpl_valid[side] || taken[side];
+      keeps[side] = cpl_valid[side] && !taken[side];
+    end
     for (int h = 0; h < HOSTS; h++) begin
-      pick_request[h] = output_free && cpl_ready[h] && (list_count[h] != '0)
-          && !(taken && cpl_host == HOST_W'(h));
+      just_taken[h] = (taken[READ_SIDE] && cpl_host[READ_SIDE] == HOST_W'(h))
+          || (taken[WRITE_SIDE] && cpl_host[WRITE_SIDE] == HOST_W'(h));
     end
   end
 
-  gx_rr_arb #(
-      .N(HOSTS)
-  ) u_pick_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(pick_request),
-      .advance(pick_valid),
-      .grant(pick_grant),
-      .grant_index(pick_host),
-      .grant_valid(pick_valid)
-  );
-
-  assign pick = pick_valid;
-  assign pick_tracker = list_head[pick_host];
+  always_comb begin
+    for (int h = 0; h < HOSTS; h++) begin
+      pick_open[READ_SIDE][h] = output_free[READ_SIDE] && cpl_ready[h]
+          && (list_count[READ_SIDE][h] != '0)
+          && !(keeps[WRITE_SIDE] && cpl_host[WRITE_SIDE] == HOST_W'(h));
+    end
+    pick_request[READ_SIDE] = ((pick_open[READ_SIDE] & ~just_taken) != '0)
+        ? (pick_open[READ_SIDE] & ~just_taken) : pick_open[READ_SIDE];
+  end
 
   // Send a read straight to the output
   // A read beat whose host has nothing listed goes to the output register in
   // the cycle after the beat, when no list competes for it. The buffer is
   // still written, and the list remains the way in when the output is busy.
-  assign bypass = r_valid && output_free && cpl_ready[r_owner] && (list_count[r_owner] == '0)
-      && !(taken && cpl_host == r_owner) && (pick_request == '0);
+  assign bypass = r_valid && output_free[READ_SIDE] && cpl_ready[r_owner]
+      && (list_count[READ_SIDE][r_owner] == '0)
+      && !(keeps[WRITE_SIDE] && cpl_host[WRITE_SIDE] == r_owner)
+      && (pick_open[READ_SIDE] == '0);
+
+  assign read_next_valid = keeps[READ_SIDE] || pick[READ_SIDE] || bypass;
+  assign read_next_host = keeps[READ_SIDE] ? cpl_host[READ_SIDE]
+      : pick[READ_SIDE] ? pick_host[READ_SIDE] : r_owner;
+
+  always_comb begin
+    for (int h = 0; h < HOSTS; h++) begin
+      pick_open[WRITE_SIDE][h] = output_free[WRITE_SIDE] && cpl_ready[h]
+          && (list_count[WRITE_SIDE][h] != '0)
+          && !(read_next_valid && read_next_host == HOST_W'(h));
+    end
+    pick_request[WRITE_SIDE] = ((pick_open[WRITE_SIDE] & ~just_taken) != '0)
+        ? (pick_open[WRITE_SIDE] & ~just_taken) : pick_open[WRITE_SIDE];
+  end
+
+  for (genvar side = 0; side < SIDES; side++) begin : g_pick
+    gx_rr_arb #(
+        .N(HOSTS)
+    ) u_pick_arb (
+        .clk(clk),
+        .rst_n(rst_n),
+        .request(pick_request[side]),
+        .advance(pick[side]),
+        .grant(pick_grant[side]),
+        .grant_index(pick_host[side]),
+        .grant_valid(pick[side])
+    );
+
+    assign pick_tracker[side] = list_head[side][pick_host[side]];
+  end
 
   // Find each event's predecessor in its host list
   // The tail is linked even when a pick empties the list in the same cycle.
@@ -347,10 +400,11 @@ module gx_chan_tracker
   // the predecessor search apart from the decode of 224 entries.
   always_comb begin
     for (int i = 0; i < EVENTS; i++) begin
-      link_valid[i]   = event_valid[i] && (list_count[event_host[i]] != '0);
-      link_address[i] = list_tail[event_host[i]];
+      link_valid[i]   = event_valid[i] && (list_count[event_side[i]][event_host[i]] != '0);
+      link_address[i] = list_tail[event_side[i]][event_host[i]];
       for (int j = 0; j < i; j++) begin
-        if (event_valid[j] && event_host[j] == event_host[i]) begin
+        if (event_valid[j] && event_side[j] == event_side[i] && event_host[j] == event_host[i])
+        begin
           link_valid[i]   = event_valid[i];
           link_address[i] = event_tracker[j];
         end
@@ -424,115 +478,135 @@ module gx_chan_tracker
   // Update the completion lists
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int h = 0; h < HOSTS; h++) begin
-        list_head[h]  <= '0;
-        list_tail[h]  <= '0;
-        list_count[h] <= '0;
+      for (int side = 0; side < SIDES; side++) begin
+        for (int h = 0; h < HOSTS; h++) begin
+          list_head[side][h]  <= '0;
+          list_tail[side][h]  <= '0;
+          list_count[side][h] <= '0;
+        end
       end
     end else begin
-      for (int h = 0; h < HOSTS; h++) begin
-        logic popped;
-        logic [COUNT_W-1:0] remaining;
-        logic [COUNT_W-1:0] added;
-        logic first_found;
-        logic [TRACKER_W-1:0] first;
-        logic [TRACKER_W-1:0] last;
+      for (int side = 0; side < SIDES; side++) begin
+        for (int h = 0; h < HOSTS; h++) begin
+          logic popped;
+          logic [COUNT_W-1:0] remaining;
+          logic [COUNT_W-1:0] added;
+          logic first_found;
+          logic [TRACKER_W-1:0] first;
+          logic [TRACKER_W-1:0] last;
 
-        popped = pick && pick_host == HOST_W'(h);
-        remaining = list_count[h] - COUNT_W'(popped);
-        added = '0;
-        first_found = 1'b0;
-        first = '0;
-        last = list_tail[h];
-        for (int i = 0; i < EVENTS; i++) begin
-          if (event_valid[i] && event_host[i] == HOST_W'(h)) begin
-            added += COUNT_W'(1);
-            last = event_tracker[i];
-            if (!first_found) begin
-              first = event_tracker[i];
+          popped = pick[side] && pick_host[side] == HOST_W'(h);
+          remaining = list_count[side][h] - COUNT_W'(popped);
+          added = '0;
+          first_found = 1'b0;
+          first = '0;
+          last = list_tail[side][h];
+          for (int i = 0; i < EVENTS; i++) begin
+            if (event_valid[i] && event_side[i] == 1'(side) && event_host[i] == HOST_W'(h)) begin
+              added += COUNT_W'(1);
+              last = event_tracker[i];
+              if (!first_found) begin
+                first = event_tracker[i];
+              end
+              first_found = 1'b1;
             end
-            first_found = 1'b1;
           end
-        end
 
-        list_count[h] <= remaining + added;
-        list_tail[h]  <= last;
-        if (remaining == '0 && first_found) begin
-          list_head[h] <= first;
-        end else if (popped) begin
-          list_head[h] <= head_link[h];
+          list_count[side][h] <= remaining + added;
+          list_tail[side][h]  <= last;
+          if (remaining == '0 && first_found) begin
+            list_head[side][h] <= first;
+          end else if (popped) begin
+            list_head[side][h] <= head_link[side][h];
+          end
         end
       end
     end
   end
 
-  // Present one completion
+  // Present one completion per side
   // A completion that the egress does not take stays put. Buffer data is valid
-  // only in the cycle after the read, so a held completion keeps it in the
-  // register of bypassed data.
-  assign cpl_hold = cpl_valid && !cpl_ready[cpl_host];
-  assign taken = cpl_valid && cpl_ready[cpl_host];
+  // only in the cycle after the read, so a held read keeps it in the register
+  // of bypassed data.
+  always_comb begin
+    for (int side = 0; side < SIDES; side++) begin
+      cpl_hold[side] = cpl_valid[side] && !cpl_ready[cpl_host[side]];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cpl_valid <= 1'b0;
+      cpl_valid <= '0;
       cpl_bypass <= 1'b0;
       cpl_kept <= 1'b0;
       cpl_info <= '0;
       cpl_tracker <= '0;
-    end else if (cpl_hold) begin
-      cpl_kept <= 1'b1;
     end else begin
-      cpl_kept   <= bypass;
-      cpl_valid  <= pick || bypass;
-      cpl_bypass <= bypass;
-      if (bypass) begin
-        cpl_tracker <= r_id;
-        cpl_info.op <= GX_OP_READ;
-        cpl_info.host <= GX_HOST_W'(r_owner);
-        cpl_info.tag <= r_tag;
-        cpl_info.pair <= 1'b0;
-        cpl_info.status <= r_error ? GX_STATUS_MEM_ERROR : GX_STATUS_OKAY;
-        cpl_info.data <= '0;
-      end else if (pick) begin
-        cpl_tracker <= pick_tracker;
-        cpl_info.op <= pick_write ? GX_OP_WRITE : GX_OP_READ;
-        cpl_info.host <= GX_HOST_W'(pick_host);
-        cpl_info.tag <= pick_tag;
-        cpl_info.pair <= pick_pair;
-        cpl_info.status <= pick_error ? GX_STATUS_MEM_ERROR : GX_STATUS_OKAY;
-        cpl_info.data <= '0;
+      if (cpl_hold[READ_SIDE]) begin
+        cpl_kept <= 1'b1;
+      end else begin
+        cpl_kept <= bypass;
+        cpl_valid[READ_SIDE] <= pick[READ_SIDE] || bypass;
+        cpl_bypass <= bypass;
+        if (bypass) begin
+          cpl_tracker[READ_SIDE] <= r_id;
+          cpl_info[READ_SIDE].host <= GX_HOST_W'(r_owner);
+          cpl_info[READ_SIDE].tag <= r_tag;
+          cpl_info[READ_SIDE].status <= r_error ? GX_STATUS_MEM_ERROR : GX_STATUS_OKAY;
+        end else if (pick[READ_SIDE]) begin
+          cpl_tracker[READ_SIDE] <= pick_tracker[READ_SIDE];
+          cpl_info[READ_SIDE].host <= GX_HOST_W'(pick_host[READ_SIDE]);
+          cpl_info[READ_SIDE].tag <= pick_tag[READ_SIDE];
+          cpl_info[READ_SIDE].status <= pick_error[READ_SIDE] ? GX_STATUS_MEM_ERROR
+              : GX_STATUS_OKAY;
+        end
       end
+      cpl_info[READ_SIDE].op   <= GX_OP_READ;
+      cpl_info[READ_SIDE].pair <= 1'b0;
+      cpl_info[READ_SIDE].data <= '0;
+
+      if (!cpl_hold[WRITE_SIDE]) begin
+        cpl_valid[WRITE_SIDE] <= pick[WRITE_SIDE];
+        if (pick[WRITE_SIDE]) begin
+          cpl_tracker[WRITE_SIDE] <= pick_tracker[WRITE_SIDE];
+          cpl_info[WRITE_SIDE].host <= GX_HOST_W'(pick_host[WRITE_SIDE]);
+          cpl_info[WRITE_SIDE].tag <= pick_tag[WRITE_SIDE];
+          cpl_info[WRITE_SIDE].pair <= pick_pair[WRITE_SIDE];
+          cpl_info[WRITE_SIDE].status <= pick_error[WRITE_SIDE] ? GX_STATUS_MEM_ERROR
+              : GX_STATUS_OKAY;
+        end
+      end
+      cpl_info[WRITE_SIDE].op   <= GX_OP_WRITE;
+      cpl_info[WRITE_SIDE].data <= '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (bypass) begin
       kept_data <= r_data;
-    end else if (cpl_hold && !cpl_kept) begin
+    end else if (cpl_hold[READ_SIDE] && !cpl_kept) begin
       kept_data <= buffer_data;
     end
   end
 
   always_comb begin
     cpl = cpl_info;
-    if (cpl_info.op != GX_OP_READ) begin
-      cpl.data = '0;
-    end else if (cpl_kept) begin
-      cpl.data = kept_data;
-    end else begin
-      cpl.data = buffer_data;
-    end
+    cpl[READ_SIDE].data = cpl_kept ? kept_data : buffer_data;
   end
 
   assign free_valid = taken;
-  assign free_host = cpl_host;
-  assign free_tracker = cpl_tracker;
+
+  always_comb begin
+    for (int side = 0; side < SIDES; side++) begin
+      free_host[side] = cpl_host[side];
+      free_tracker[side] = cpl_tracker[side];
+    end
+  end
 
   // Store read data
   // Two ports, because a read beat is written in the cycle that an earlier
   // completion is read.
-  assign buffer_read = pick && !pick_write;
+  assign buffer_read = pick[READ_SIDE];
 
   gx_ram_1r1w #(
       .WIDTH(GX_DATA_W),
@@ -541,7 +615,7 @@ module gx_chan_tracker
   ) u_buffer (
       .clk(clk),
       .read_enable(buffer_read),
-      .read_address(pick_index),
+      .read_address(pick_index[READ_SIDE]),
       .read_data(buffer_data),
       .write_enable(r_valid),
       .write_address(r_index),
@@ -706,48 +780,60 @@ module gx_chan_tracker
   assert property (@(posedge clk) disable iff (!rst_n)
     read_alloc && write_alloc |-> read_tracker != write_tracker);
 
-  a_cpl_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && !cpl_ready[cpl_host] |=> cpl_valid && $stable(
-      cpl
-  ));
+  for (genvar side = 0; side < SIDES; side++) begin : g_side_checks
+    a_cpl_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid[side] && !cpl_ready[cpl_host[side]] |=> cpl_valid[side] && $stable(
+        cpl[side]
+    ));
 
-  a_cpl_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid |-> !outstanding[POOL_W'(cpl_tracker)]);
+    a_cpl_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid[side] |-> !outstanding[POOL_W'(cpl_tracker[side])]
+      && is_write[POOL_W'(cpl_tracker[side])] == (side == WRITE_SIDE));
 
-  a_pick_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) pick |-> pick_grant[pick_host]);
+    a_pick_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pick[side] |-> pick_grant[side][pick_host[side]]);
+  end
+
+  // The two ports share each host's egress port
+  a_ports_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid[READ_SIDE] && cpl_valid[WRITE_SIDE] |-> cpl_host[READ_SIDE] != cpl_host[WRITE_SIDE]);
+
+  a_frees_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free_valid[READ_SIDE] && free_valid[WRITE_SIDE] |->
+    free_tracker[READ_SIDE] != free_tracker[WRITE_SIDE]);
 
   a_bypass_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bypass |-> !pick && !cpl_hold && list_count[r_owner] == '0);
+    bypass |-> !pick[READ_SIDE] && !cpl_hold[READ_SIDE] && list_count[READ_SIDE][r_owner] == '0);
 
   a_buffer_read_before :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && !cpl_kept && cpl_info.op == GX_OP_READ |->
-    $past(
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid[READ_SIDE] && !cpl_kept |-> $past(
       buffer_read
   ) && $past(
-      pick_tracker
-  ) == cpl_tracker);
+      pick_tracker[READ_SIDE]
+  ) == cpl_tracker[READ_SIDE]);
 
   a_bypass_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl_bypass |-> cpl_kept);
-
-  a_bypass_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && cpl_bypass |-> cpl_info.op == GX_OP_READ && !cpl_info.pair);
+    cpl_valid[READ_SIDE] && cpl_bypass |-> cpl_kept);
 
   c_bypass :
   cover property (@(posedge clk) disable iff (!rst_n) bypass);
 
   c_buffer_kept :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    cpl_hold && !cpl_kept && cpl_info.op == GX_OP_READ);
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_hold[READ_SIDE] && !cpl_kept);
 
   c_bypass_held :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl_bypass && cpl_hold);
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid[READ_SIDE] && cpl_bypass && cpl_hold[READ_SIDE]);
+
+  c_both_ports :
+  cover property (@(posedge clk) disable iff (!rst_n) taken[READ_SIDE] && taken[WRITE_SIDE]);
 
   c_read_fault_backlog :
   cover property (@(posedge clk) disable iff (!rst_n) r_fault_count == 2'd2);

@@ -89,6 +89,7 @@ module gx_top
   logic [Hosts-1:0][Chans-1:0] ingress_wdb_grant;
   gx_wdata_t [Hosts-1:0] ingress_wdb_data;
   logic [Hosts-1:0][Chans-1:0] egress_cpl_valid;
+  gx_cpl_t [Hosts-1:0][Chans-1:0] egress_cpl;
   logic [Hosts-1:0][Chans-1:0] egress_cpl_ready;
   logic [Hosts-1:0][Banks-1:0] egress_terr_valid;
   logic [Hosts-1:0][Banks-1:0] egress_terr_ready;
@@ -139,8 +140,8 @@ module gx_top
   logic [Chans-1:0][GX_HOST_W-1:0] wdb_read_host;
   logic [Chans-1:0][GX_WDB_W-1:0] wdb_read_index;
   logic [Chans-1:0][Hosts-1:0] wdb_read_grant;
-  logic [Chans-1:0] cpl_valid;
-  gx_cpl_t [Chans-1:0] cpl;
+  logic [Chans-1:0][Hosts-1:0] cpl_valid;
+  gx_cpl_t [Chans-1:0][Hosts-1:0] cpl;
   logic [Chans-1:0][Hosts-1:0] cpl_ready;
   logic [Chans-1:0][GX_EPOCHS-1:0][1:0] epoch_done;
 
@@ -202,7 +203,8 @@ module gx_top
     for (genvar c = 0; c < Chans; c++) begin : g_chan_route
       assign ingress_wdb_valid[h][c] = wdb_read_valid[c] && (wdb_read_host[c] == GX_HOST_W'(h));
       assign ingress_wdb_index[h][c] = wdb_read_index[c];
-      assign egress_cpl_valid[h][c]  = cpl_valid[c] && (cpl[c].host == GX_HOST_W'(h));
+      assign egress_cpl_valid[h][c] = cpl_valid[c][h];
+      assign egress_cpl[h][c] = cpl[c][h];
     end
 
     for (genvar b = 0; b < Banks; b++) begin : g_bank_route
@@ -269,7 +271,7 @@ module gx_top
         .rsp_credit(host_rsp_credit[h]),
         .flush_req(flush_req[h]),
         .cpl_valid(egress_cpl_valid[h]),
-        .cpl(cpl),
+        .cpl(egress_cpl[h]),
         .cpl_ready(egress_cpl_ready[h]),
         .derr_valid(derr_valid[h]),
         .derr(derr[h]),

@@ -83,8 +83,8 @@ module tb;
   logic [GX_WDB_W-1:0] wdb_read_index;
   logic [HOSTS-1:0] wdb_read_grant;
   gx_wdata_t [HOSTS-1:0] wdb_read_data;
-  logic cpl_valid;
-  gx_cpl_t cpl;
+  logic [HOSTS-1:0] cpl_valid;
+  gx_cpl_t [HOSTS-1:0] cpl;
   logic [HOSTS-1:0] cpl_ready;
   logic [GX_EPOCHS-1:0][1:0] epoch_done;
   gx_axi_req_t axi_req;
@@ -612,7 +612,7 @@ module tb;
     end else begin
       for (int h = 0; h < HOSTS; h++) begin
         if (cpl_ready[h]) begin
-          if (cpl_valid && cpl.host == GX_HOST_W'(h)) begin
+          if (cpl_valid[h]) begin
             cpl_ready[h] <= chance(egress_keep_percent[h]);
           end
         end else begin
@@ -622,8 +622,36 @@ module tb;
     end
   end
 
+  // Note the completions presented right after their host took one
+  // Ready may fall after a take, and the block cannot see it in advance. A
+  // completion presented in the cycle after a take of its host may wait, and
+  // any other wait for a host that is not ready is a failure.
+  logic [HOSTS-1:0] cpl_valid_last;
+  logic [HOSTS-1:0] cpl_taken_last;
+  logic [HOSTS-1:0] after_take_last;
+  logic [HOSTS-1:0] presented_after_take;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_valid_last  <= '0;
+      cpl_taken_last  <= '0;
+      after_take_last <= '0;
+    end else begin
+      cpl_valid_last  <= cpl_valid;
+      cpl_taken_last  <= cpl_valid & cpl_ready;
+      after_take_last <= presented_after_take;
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < HOSTS; h++) begin
+      presented_after_take[h] = (cpl_valid_last[h] && !cpl_taken_last[h]) ? after_take_last[h]
+          : cpl_taken_last[h];
+    end
+  end
+
   // Completions
-  task automatic take_completion();
+  task automatic take_completion(gx_cpl_t cpl);
     int key;
     int h;
     key = cpl_key(cpl.host, cpl.tag);
@@ -803,10 +831,15 @@ module tb;
     if (rst_n) begin
       int reserved;
 
-      if (cpl_valid && cpl_ready[cpl.host]) begin
-        take_completion();
-        if (measure_latency) begin
-          cpl_mark = cycle;
+      for (int h = 0; h < HOSTS; h++) begin
+        if (cpl_valid[h] && cpl[h].host != GX_HOST_W'(h)) begin
+          fail($sformatf("completion of host %0d on the bus of host %0d", cpl[h].host, h));
+        end
+        if (cpl_valid[h] && cpl_ready[h]) begin
+          take_completion(cpl[h]);
+          if (measure_latency) begin
+            cpl_mark = cycle;
+          end
         end
       end
       if (measure_latency && axi_req.ar_valid && axi_rsp.ar_ready) begin
@@ -815,8 +848,10 @@ module tb;
       if (measure_latency && axi_rsp.r_valid && axi_req.r_ready) begin
         r_mark = cycle;
       end
-      if (cpl_valid && !cpl_ready[cpl.host]) begin
-        hol_cycles++;
+      for (int h = 0; h < HOSTS; h++) begin
+        if (cpl_valid[h] && !cpl_ready[h] && !presented_after_take[h]) begin
+          hol_cycles++;
+        end
       end
       if (cres_valid) begin
         take_class_response();
@@ -927,7 +962,7 @@ module tb;
     reset_seen <= rst_n;
     if (!rst_n || !reset_seen) begin
       if (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid || axi_req.r_ready
-          || axi_req.b_ready || cpl_valid || cres_valid || held_done_valid || xq_release != '0
+          || axi_req.b_ready || cpl_valid != '0 || cres_valid || held_done_valid || xq_release != '0
           || creq_ready != '0 || fault_valid) begin
         fail("output active in reset or in the first cycle after it");
       end
@@ -1187,7 +1222,10 @@ module tb;
       fail($sformatf("%0d expected faults were not logged", fault_expect.size()));
     end
     if (hol_cycles != 0) begin
-      fail($sformatf("a completion waited %0d cycles for a host that was not ready", hol_cycles));
+      fail($sformatf(
+           "a completion waited %0d cycles for a host that was not ready, other than right after a take",
+           hol_cycles
+           ));
     end
   endtask
 

@@ -32,6 +32,14 @@ module tb_chan_directed;
   localparam int BACKLOG_WINDOW = 1000;
   localparam real BACKLOG_AW_MIN = 0.95;
 
+  // Streams of the issue-rate tests, one page of 64 lines at a time, in a
+  // bank of their own per host
+  localparam int STREAM_ACCESSES = 256;
+  localparam int STREAM_START = 60;
+  localparam int STREAM_WINDOW = 160;
+  localparam int STREAM_TRACKERS = 48;
+  localparam real STREAM_VALID_MIN = 0.95;
+
   typedef struct packed {
     logic  write;
     line_t data;
@@ -62,8 +70,8 @@ module tb_chan_directed;
   logic [GX_WDB_W-1:0] wdb_read_index;
   logic [HOSTS-1:0] wdb_read_grant;
   gx_wdata_t [HOSTS-1:0] wdb_read_data;
-  logic cpl_valid;
-  gx_cpl_t cpl;
+  logic [HOSTS-1:0] cpl_valid;
+  gx_cpl_t [HOSTS-1:0] cpl;
   logic [HOSTS-1:0] cpl_ready;
   logic [GX_EPOCHS-1:0][1:0] epoch_done;
   gx_axi_req_t axi_req;
@@ -268,8 +276,10 @@ module tb_chan_directed;
         id_host[int'(axi_req.aw.id)] = host_of(axi_req.aw.addr[GX_AXI_ADDR_W-1:6]);
         held[id_host[int'(axi_req.aw.id)]]++;
       end
-      if (cpl_valid && cpl_ready[cpl.host]) begin
-        take_completion();
+      for (int h = 0; h < HOSTS; h++) begin
+        if (cpl_valid[h] && cpl_ready[h]) begin
+          take_completion(cpl[h]);
+        end
       end
       if (fault_valid) begin
         fail($sformatf("unexpected fault, code %0d host %0d", fault.code, fault.host));
@@ -279,7 +289,7 @@ module tb_chan_directed;
   end
 
   // Check a completion against the request and its memory line
-  task automatic take_completion();
+  task automatic take_completion(gx_cpl_t cpl);
     int key;
     key = key_of(cpl.host, cpl.tag);
     held[int'(cpl.host)]--;
@@ -304,20 +314,23 @@ module tb_chan_directed;
   endtask
 
   // Check that a waiting completion stays put
-  logic last_waiting;
-  gx_cpl_t last_cpl;
+  logic [HOSTS-1:0] last_waiting;
+  gx_cpl_t [HOSTS-1:0] last_cpl;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      last_waiting <= 1'b0;
+      last_waiting <= '0;
     end else begin
-      if (last_waiting && !cpl_valid) begin
-        fail($sformatf("waiting completion host %0d tag %0d withdrawn", last_cpl.host, last_cpl.tag
-             ));
-      end else if (last_waiting && cpl != last_cpl) begin
-        fail($sformatf("waiting completion host %0d tag %0d changed", last_cpl.host, last_cpl.tag));
+      for (int h = 0; h < HOSTS; h++) begin
+        if (last_waiting[h] && !cpl_valid[h]) begin
+          fail($sformatf(
+               "waiting completion host %0d tag %0d withdrawn", last_cpl[h].host, last_cpl[h].tag));
+        end else if (last_waiting[h] && cpl[h] != last_cpl[h]) begin
+          fail($sformatf(
+               "waiting completion host %0d tag %0d changed", last_cpl[h].host, last_cpl[h].tag));
+        end
       end
-      last_waiting <= cpl_valid && !cpl_ready[cpl.host];
+      last_waiting <= cpl_valid & ~cpl_ready;
       last_cpl <= cpl;
     end
   end
@@ -345,7 +358,8 @@ module tb_chan_directed;
     if (rst_n && dut.u_pool.contention) begin
       contention_seen = 1'b1;
     end
-    if (rst_n && cpl_valid && dut.u_tracker.cpl_bypass && !cpl_ready[cpl.host]) begin
+    if (rst_n && dut.u_tracker.cpl_valid[0] && dut.u_tracker.cpl_bypass
+        && !cpl_ready[dut.u_tracker.cpl[0].host]) begin
       bypass_held_seen = 1'b1;
     end
   end
@@ -484,17 +498,17 @@ module tb_chan_directed;
       queue(HOLD_HOST, 1'b0, 7, caddr);
 
       // Close the egress in the cycle the completion appears
-      do @(negedge clk); while (!cpl_valid);
-      if (cpl.host != GX_HOST_W'(HOLD_HOST) || cpl.tag != GX_TAG_W'(7)) begin
+      do @(negedge clk); while (cpl_valid == '0);
+      if (!cpl_valid[HOLD_HOST] || cpl[HOLD_HOST].tag != GX_TAG_W'(7)) begin
         fail($sformatf(
-             "hold %0d: completion of host %0d tag %0d offered", holds[i], cpl.host, cpl.tag));
+             "hold %0d: the completion of host %0d tag 7 is not offered", holds[i], HOLD_HOST));
       end
       egress_open[HOLD_HOST] = 1'b0;
       repeat (holds[i]) @(negedge clk);
       if (delivered.exists(key)) begin
         fail($sformatf("hold %0d: completion taken while the egress was closed", holds[i]));
       end
-      if (!cpl_valid || cpl.host != GX_HOST_W'(HOLD_HOST) || cpl.tag != GX_TAG_W'(7)) begin
+      if (!cpl_valid[HOLD_HOST] || cpl[HOLD_HOST].tag != GX_TAG_W'(7)) begin
         fail($sformatf("hold %0d: the read completion is not waiting at the output", holds[i]));
       end
       drain($sformatf("hold %0d", holds[i]));
@@ -571,6 +585,69 @@ module tb_chan_directed;
     end_test("write backlog");
   endtask
 
+  // Queue a stream of one host in pages of one bank
+  // Pages 64 apart share their bank, and an offset of one moves the stream
+  // to the next bank. Every access has a line and a tag of its own.
+  task automatic queue_stream(int unsigned host, int unsigned bank, bit reads, bit writes);
+    for (int i = 0; i < STREAM_ACCESSES; i++) begin
+      logic write;
+      write = writes && (!reads || i % 2 == 1);
+      queue(host, write, i, host_line(host, 64 * (1 + i / 64) + bank, i % 64));
+    end
+  endtask
+
+  // Count the cycles in which AR and AW are valid over a window
+  task automatic measure_streams(string name);
+    int unsigned ar_cycles;
+    int unsigned aw_cycles;
+    real ar_busy;
+    real aw_busy;
+    repeat (STREAM_START) @(posedge clk);
+    ar_cycles = 0;
+    aw_cycles = 0;
+    for (int c = 0; c < STREAM_WINDOW; c++) begin
+      @(posedge clk);
+      ar_cycles += axi_req.ar_valid ? 1 : 0;
+      aw_cycles += axi_req.aw_valid ? 1 : 0;
+    end
+    ar_busy = real'(ar_cycles) / real'(STREAM_WINDOW);
+    aw_busy = real'(aw_cycles) / real'(STREAM_WINDOW);
+    $display("%0t %s: AR valid in %.1f%%, AW valid in %.1f%% of %0d cycles", $time, name,
+             100.0 * ar_busy, 100.0 * aw_busy, STREAM_WINDOW);
+    if (ar_busy < STREAM_VALID_MIN || aw_busy < STREAM_VALID_MIN) begin
+      fail($sformatf(
+           "%s: AR valid in %.1f%% and AW in %.1f%% of cycles",
+           name,
+           100.0 * ar_busy,
+           100.0 * aw_busy
+           ));
+    end
+  endtask
+
+  // One host reads and another writes, each at one access per cycle
+  // Each direction then finishes one access per cycle, so the channel has to
+  // hand the egress a read and a write completion in the same cycle. The
+  // trackers open to the two hosts cover the round trip of both directions,
+  // and a slower return uses them up within the settling time.
+  task automatic test_two_completions();
+    begin_test("two completions per cycle");
+    for (int h = 0; h < HOSTS; h++) begin
+      reserve[h] = 0;
+    end
+    reserve[RESERVED_HOST] = POOL - STREAM_TRACKERS;
+    @(negedge clk);
+    egress_open = '1;
+    reset_block();
+    @(negedge clk);
+    fork
+      queue_stream(0, 0, 1'b1, 1'b0);
+      queue_stream(1, 1, 1'b0, 1'b1);
+    join
+    measure_streams("two completions per cycle");
+    drain("two completions per cycle");
+    end_test("two completions per cycle");
+  endtask
+
   initial begin
     string only;
     egress_open = '0;
@@ -585,6 +662,7 @@ module tb_chan_directed;
     if (only == "" || only == "pool_contention") test_pool_contention();
     if (only == "" || only == "data_before_address") test_data_before_address();
     if (only == "" || only == "write_backlog") test_write_backlog();
+    if (only == "" || only == "two_completions") test_two_completions();
     $display("%0d passed, %0d failed", passed_tests, failed_tests);
     $finish;
   end

@@ -41,8 +41,8 @@ module tb_chan_pool;
   logic [GX_WDB_W-1:0] wdb_read_index;
   logic [HOSTS-1:0] wdb_read_grant;
   gx_wdata_t [HOSTS-1:0] wdb_read_data;
-  logic cpl_valid;
-  gx_cpl_t cpl;
+  logic [HOSTS-1:0] cpl_valid;
+  gx_cpl_t [HOSTS-1:0] cpl;
   logic [HOSTS-1:0] cpl_ready;
   logic [GX_EPOCHS-1:0][1:0] epoch_done;
   gx_axi_req_t axi_req;
@@ -260,16 +260,17 @@ module tb_chan_pool;
 
   // Take completions and class responses
   always @(posedge clk) begin
-    if (rst_n && cpl_valid && cpl_ready[cpl.host]) begin
-      int h;
-      h = int'(cpl.host);
-      checks++;
-      if (cpl.op != GX_OP_READ || cpl.status != GX_STATUS_OKAY || !tag_busy[h][cpl.tag]) begin
-        fail($sformatf("unexpected completion host %0d tag %0d", h, cpl.tag));
+    for (int h = 0; h < HOSTS; h++) begin
+      if (rst_n && cpl_valid[h] && cpl_ready[h]) begin
+        checks++;
+        if (cpl[h].host != GX_HOST_W'(h) || cpl[h].op != GX_OP_READ
+            || cpl[h].status != GX_STATUS_OKAY || !tag_busy[h][cpl[h].tag]) begin
+          fail($sformatf("unexpected completion host %0d tag %0d", h, cpl[h].tag));
+        end
+        tag_busy[h][cpl[h].tag] = 1'b0;
+        host_used[h]--;
+        host_done[h]++;
       end
-      tag_busy[h][cpl.tag] = 1'b0;
-      host_used[h]--;
-      host_done[h]++;
     end
     if (rst_n && cres_valid) begin
       int source;
