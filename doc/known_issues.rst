@@ -184,14 +184,23 @@ data corruption or hang.
      - Failing test
      - ``gx_top_alone_then_all_large`` and ``gx_top_alone_then_all_small`` run
        one host alone on a far channel and then every host, with the far round
-       trip cut to 8 cycles. The test requires the channel's AR and AW valid
-       in at least 95% of the cycles with every host backlogged, because T(h)
-       holds only for a host that always has an eligible head, and both builds
-       give 50.2 to 50.3% in each direction, so the hosts wait ahead of the
-       channel arbiter and the cause of that limit is not yet known. On the
-       large build one gap of host 1 reached 168 cycles against T(h) of 165
-       (weights 1, share 512, ``RATE_BURST`` 16). Both tests stay in
-       ``dv/tests.list`` marked as known issues.
+       trip cut to 8 cycles, and require AR and AW valid in at least 95% of
+       the cycles with every host backlogged. Both builds gave 50.2 to 50.3%,
+       because a channel returned one completion, and so freed one tracker,
+       per cycle, which held its reads and writes together to one per cycle.
+       Completions now leave on a read and a write port, and the large build
+       passes with 99.9 to 100.0% in each direction and a longest gap of 144
+       cycles against T(h) of 165 (it was 168). The small build then gave
+       57.9%, because a sub-queue that alternates reads and writes issued one
+       entry every two cycles. With the entry behind a head now picked for the
+       other direction, it gives 68.0% in each direction, with a longest gap of
+       5 cycles against 42. Each of its two hosts sends only 0.68 requests per
+       cycle: a host's stream stays on one page, so it passes one bank, and
+       the eight sub-queue credits of that host and bank cover about 12 cycles
+       of the loop from bank admission to the return of the credit. A trial
+       with 16 credits, not kept, gave 86.4%, with the host ports then
+       limiting. ``gx_top_alone_then_all_small`` stays in ``dv/tests.list``
+       marked as a known issue.
    * - 256 tags outstanding
      - Failing test
      - *Host ports* lets a host have all 256 tags outstanding, whatever its mix

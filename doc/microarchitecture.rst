@@ -153,6 +153,14 @@ cycle, and the two halves of a mirrored or held write go to two different
 channels, so each sub-queue has a single write port. A host's head on a
 channel is picked round robin among its bank sub-queues.
 
+While a head waits in the issue stage of its direction, the entry behind it
+may be picked too: for the same direction, or for the other direction when it
+is a plain read or write (not a token or a held half) whose 12-bit line fold
+differs from the head's. A host's accesses to different lines have no order,
+and the hazard check orders the rest, so a sub-queue that alternates reads and
+writes issues one entry per cycle. A sub-queue can then lose two entries in
+one cycle, and it returns the second credit a cycle later.
+
 Migration protocol
 ------------------
 

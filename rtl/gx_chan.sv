@@ -62,6 +62,7 @@ module gx_chan
   localparam int unsigned POOL = CFG.trackers - CFG.table_trackers - CFG.copy_trackers;
   localparam int unsigned HASH_W = 12;
   localparam int unsigned TOKEN_COUNT_W = $clog2(CFG.class_depth + 1);
+  localparam int unsigned OWED_W = $clog2(CFG.xq_depth + 1);
 
   if (TRACKER_W > GX_AXI_ID_W) begin : g_id_check
     $error("gx_chan: tracker index does not fit the AXI ID");
@@ -80,12 +81,16 @@ module gx_chan
   logic [QUEUES-1:0][HASH_W-1:0] read_cand_hash;
   logic [QUEUES-1:0][HASH_W-1:0] write_cand_hash;
   logic [QUEUES-1:0] queue_pop;
+  logic [QUEUES-1:0] queue_pop_next;
+  logic [QUEUES-1:0][OWED_W-1:0] release_owed;
   logic [QUEUES-1:0] read_cand_valid;
   gx_xreq_t [QUEUES-1:0] read_cand_entry;
+  logic [QUEUES-1:0] read_cand_position;
   logic [QUEUES-1:0] read_cand_spec;
   logic [QUEUES-1:0] read_cand_charged;
   logic [QUEUES-1:0] write_cand_valid;
   gx_xreq_t [QUEUES-1:0] write_cand_entry;
+  logic [QUEUES-1:0] write_cand_position;
   logic [QUEUES-1:0] write_cand_spec;
   logic [QUEUES-1:0] write_cand_charged;
   logic [SLOTS-1:0] held_waiting;
@@ -108,6 +113,7 @@ module gx_chan
   logic read_valid;
   logic [QUEUE_W-1:0] read_queue;
   logic [QUEUES-1:0] read_onehot;
+  logic read_position;
   logic [HASH_W-1:0] read_pick_hash;
   gx_xreq_t read_entry;
   logic read_charged;
@@ -138,6 +144,7 @@ module gx_chan
   logic write_valid;
   logic [QUEUE_W-1:0] write_queue;
   logic [QUEUES-1:0] write_onehot;
+  logic write_position;
   logic [HASH_W-1:0] write_pick_hash;
   gx_xreq_t write_entry;
   logic write_drop;
@@ -242,6 +249,7 @@ module gx_chan
           .push(xq_valid[b] && xq[b].host == GX_HOST_W'(h)),
           .push_data(xq[b]),
           .pop(queue_pop[Q]),
+          .pop_next(queue_pop_next[Q]),
           .head_valid(head_valid[Q]),
           .head(head[Q]),
           .head_hash(head_hash[Q]),
@@ -252,7 +260,11 @@ module gx_chan
     end
   end
 
-  assign queue_pop = ({QUEUES{read_done}} & read_onehot) | ({QUEUES{write_done}} & write_onehot);
+  // Pop each finished stage's entry at its place in the sub-queue
+  assign queue_pop = ({QUEUES{read_done && !read_position}} & read_onehot)
+      | ({QUEUES{write_done && !write_position}} & write_onehot);
+  assign queue_pop_next = ({QUEUES{read_done && read_position}} & read_onehot)
+      | ({QUEUES{write_done && write_position}} & write_onehot);
 
   // Track head status
   gx_chan_heads #(
@@ -273,11 +285,13 @@ module gx_chan
       .token_count(token_count),
       .read_valid(read_valid),
       .read_onehot(read_onehot),
+      .read_position(read_position),
       .read_kind(read_entry.kind),
       .read_move(read_move),
       .read_host(read_host),
       .write_valid(write_valid),
       .write_onehot(write_onehot),
+      .write_position(write_position),
       .write_drop(write_drop),
       .read_wait(read_cancel && read_conflict),
       .read_wait_tracker(read_conflict_tracker),
@@ -289,11 +303,13 @@ module gx_chan
       .b_id(b_id),
       .read_cand_valid(read_cand_valid),
       .read_cand_entry(read_cand_entry),
+      .read_cand_position(read_cand_position),
       .read_cand_spec(read_cand_spec),
       .read_cand_charged(read_cand_charged),
       .read_cand_hash(read_cand_hash),
       .write_cand_valid(write_cand_valid),
       .write_cand_entry(write_cand_entry),
+      .write_cand_position(write_cand_position),
       .write_cand_spec(write_cand_spec),
       .write_cand_charged(write_cand_charged),
       .write_cand_hash(write_cand_hash),
@@ -363,11 +379,13 @@ module gx_chan
   assign read_load = read_pick_valid
       && (!read_valid || read_done || (read_cancel && !read_pick_spec));
 
+  // Keep the stage's place in its sub-queue as entries ahead of it leave
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid <= 1'b0;
       read_queue <= '0;
       read_onehot <= '0;
+      read_position <= 1'b0;
       read_entry <= '0;
       read_charged <= 1'b0;
       read_hash <= '0;
@@ -375,11 +393,14 @@ module gx_chan
       read_valid <= 1'b1;
       read_queue <= read_pick_queue;
       read_onehot <= QUEUES'(1) << read_pick_queue;
+      read_position <= read_cand_position[read_pick_queue] && !queue_pop[read_pick_queue];
       read_entry <= read_pick_entry;
       read_charged <= read_pick_charged;
       read_hash <= read_pick_hash;
     end else if (read_done || read_cancel) begin
       read_valid <= 1'b0;
+    end else if (queue_pop[read_queue]) begin
+      read_position <= 1'b0;
     end
   end
 
@@ -431,6 +452,7 @@ module gx_chan
       write_valid <= 1'b0;
       write_queue <= '0;
       write_onehot <= '0;
+      write_position <= 1'b0;
       write_entry <= '0;
       write_drop <= 1'b0;
       write_charged <= 1'b0;
@@ -439,12 +461,15 @@ module gx_chan
       write_valid <= 1'b1;
       write_queue <= write_pick_queue;
       write_onehot <= QUEUES'(1) << write_pick_queue;
+      write_position <= write_cand_position[write_pick_queue] && !queue_pop[write_pick_queue];
       write_entry <= write_pick_entry;
       write_drop <= !write_pick_charged;
       write_charged <= write_pick_charged;
       write_hash <= write_pick_hash;
     end else if (write_done || write_cancel) begin
       write_valid <= 1'b0;
+    end else if (queue_pop[write_queue]) begin
+      write_position <= 1'b0;
     end
   end
 
@@ -658,15 +683,23 @@ module gx_chan
   assign b_host = b_valid && 32'(b_id) < POOL && !b_borrowed;
 
   // Return sub-queue credits and report held halves
+  // A sub-queue that loses two entries in one cycle returns the second credit
+  // a cycle later, because each sub-queue has one release line. Its pops
+  // average at most one a cycle, as the bank appends at most one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xq_release <= '0;
+      release_owed <= '0;
       held_done_valid <= 1'b0;
       held_done_slot <= '0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
         for (int h = 0; h < HOSTS; h++) begin
-          xq_release[b][h] <= queue_pop[b*HOSTS+h];
+          logic [OWED_W:0] due;
+          due = (OWED_W + 1)'(release_owed[b*HOSTS+h]) + (OWED_W + 1)'(queue_pop[b*HOSTS+h])
+              + (OWED_W + 1)'(queue_pop_next[b*HOSTS+h]);
+          xq_release[b][h] <= (due != '0);
+          release_owed[b*HOSTS+h] <= (due == '0) ? '0 : OWED_W'(due - 1'b1);
         end
       end
       held_done_valid <= write_done && write_entry.held;
@@ -695,15 +728,27 @@ module gx_chan
 
   a_sides_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-    read_valid && write_valid |-> read_queue != write_queue);
+    read_valid && write_valid && read_queue == write_queue |-> read_position != write_position);
 
   a_read_head_in_stage :
   assert property (@(posedge clk) disable iff (!rst_n)
-    read_valid |-> head_valid[read_queue] && head[read_queue] == read_entry);
+    read_valid |-> read_position ? next_valid[read_queue] && next[read_queue] == read_entry
+    : head_valid[read_queue] && head[read_queue] == read_entry);
 
   a_write_head_in_stage :
   assert property (@(posedge clk) disable iff (!rst_n)
-    write_valid |-> head_valid[write_queue] && head[write_queue] == write_entry);
+    write_valid |-> write_position ? next_valid[write_queue] && next[write_queue] == write_entry
+    : head_valid[write_queue] && head[write_queue] == write_entry);
+
+  a_behind_is_other_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (read_valid && read_position |-> read_hash != head_hash[read_queue])
+    and (write_valid && write_position |-> write_hash != head_hash[write_queue]));
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_release_checks
+    a_release_owed_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(release_owed[q]) < CFG.xq_depth);
+  end
 
   a_drop_is_destination :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -713,8 +758,21 @@ module gx_chan
   assert property (@(posedge clk) disable iff (!rst_n)
     port_cpl_valid == 2'b11 |-> port_cpl[0].host != port_cpl[1].host);
 
+  c_read_behind :
+  cover property (@(posedge clk) disable iff (!rst_n) read_issue && read_position);
+
+  c_write_behind :
+  cover property (@(posedge clk) disable iff (!rst_n) write_issue && write_position);
+
+  c_two_pops :
+  cover property (@(posedge clk) disable iff (!rst_n) (queue_pop & queue_pop_next) != '0);
+
   a_release_one_per_side :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(queue_pop) <= 2);
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      queue_pop
+  ) + $countones(
+      queue_pop_next
+  ) <= 2);
 
   for (genvar b = 0; b < BANKS; b++) begin : g_xq_checks
     a_xq_host_in_range :

@@ -24,13 +24,17 @@ module gx_chan_heads
     input logic [$clog2(CFG.class_depth + 1)-1:0] token_count,
 
     // Issue stages, with their sub-queue as a one-hot word
+    // A stage holds the head of its sub-queue, or with the position bit set
+    // the entry behind it
     input logic                                read_valid,
     input logic      [CFG.banks*CFG.hosts-1:0] read_onehot,
+    input logic                                read_position,
     input gx_xkind_e                           read_kind,
     input logic                                read_move,
     input logic      [ gx_log2(CFG.hosts)-1:0] read_host,
     input logic                                write_valid,
     input logic      [CFG.banks*CFG.hosts-1:0] write_onehot,
+    input logic                                write_position,
     input logic                                write_drop,
 
     // Heads sent back to wait for an older access
@@ -46,13 +50,16 @@ module gx_chan_heads
     input logic [gx_log2(CFG.trackers)-1:0] b_id,
 
     // Candidates of the two directions
+    // A candidate with its position bit set is the entry behind the head
     output logic     [CFG.banks*CFG.hosts-1:0]             read_cand_valid,
     output gx_xreq_t [CFG.banks*CFG.hosts-1:0]             read_cand_entry,
+    output logic     [CFG.banks*CFG.hosts-1:0]             read_cand_position,
     output logic     [CFG.banks*CFG.hosts-1:0]             read_cand_spec,
     output logic     [CFG.banks*CFG.hosts-1:0]             read_cand_charged,
     output logic     [CFG.banks*CFG.hosts-1:0][HASH_W-1:0] read_cand_hash,
     output logic     [CFG.banks*CFG.hosts-1:0]             write_cand_valid,
     output gx_xreq_t [CFG.banks*CFG.hosts-1:0]             write_cand_entry,
+    output logic     [CFG.banks*CFG.hosts-1:0]             write_cand_position,
     output logic     [CFG.banks*CFG.hosts-1:0]             write_cand_spec,
     output logic     [CFG.banks*CFG.hosts-1:0]             write_cand_charged,
     output logic     [CFG.banks*CFG.hosts-1:0][HASH_W-1:0] write_cand_hash,
@@ -227,46 +234,63 @@ module gx_chan_heads
 
   // Offer every sub-queue's candidate
   // While a head sits in an issue stage, the entry behind it may be picked
-  // for the same direction, so one sub-queue can issue every cycle.
+  // for the same direction, so one sub-queue can issue every cycle. The entry
+  // behind may also go to the other direction when it is a plain read or
+  // write of another line, because a host's accesses to different lines have
+  // no order. A sub-queue that alternates reads and writes then issues one
+  // entry per cycle too.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       logic in_read;
       logic in_write;
+      logic head_in_read;
+      logic head_in_write;
       logic idle;
       logic allowed;
       logic head_read;
       logic head_token;
       logic head_write;
+      logic next_read;
+      logic next_write;
+      logic next_apart;
       logic resolved;
       logic drop;
 
       in_read = read_valid && read_onehot[q];
       in_write = write_valid && write_onehot[q];
+      head_in_read = in_read && !read_position;
+      head_in_write = in_write && !write_position;
       idle = !in_read && !in_write && !wait_valid[q];
       allowed = hint[q%HOSTS];
 
       head_read = head_valid[q] && head[q].kind == GX_XQ_READ;
       head_token = head_valid[q] && head[q].kind == GX_XQ_TOKEN;
       head_write = head_valid[q] && head[q].kind == GX_XQ_WRITE;
+      next_read = next_valid[q] && next[q].kind == GX_XQ_READ;
+      next_write = next_valid[q] && next[q].kind == GX_XQ_WRITE && !next[q].held;
+      next_apart = next_hash[q] != head_hash[q] && !wait_valid[q];
       resolved = !head[q].held || held_ok[q];
       drop = head[q].held && held_abort[q] && head[q].dest;
 
       read_cand_valid[q] = (idle && ((head_read && allowed)
           || (head_token && token_room && token_owner[q%HOSTS])))
-          || (in_read && read_kind == GX_XQ_READ && next_valid[q]
-              && next[q].kind == GX_XQ_READ && allowed);
-      read_cand_entry[q] = in_read ? next[q] : head[q];
-      read_cand_hash[q] = in_read ? next_hash[q] : head_hash[q];
-      read_cand_spec[q] = in_read;
-      read_cand_charged[q] = in_read || head_read;
+          || (head_in_read && read_kind == GX_XQ_READ && next_read && !wait_valid[q] && allowed)
+          || (head_in_write && !in_read && next_read && next_apart && allowed);
+      read_cand_position[q] = head_in_read || head_in_write;
+      read_cand_entry[q] = read_cand_position[q] ? next[q] : head[q];
+      read_cand_hash[q] = read_cand_position[q] ? next_hash[q] : head_hash[q];
+      read_cand_spec[q] = head_in_read;
+      read_cand_charged[q] = read_cand_position[q] || head_read;
 
       write_cand_valid[q] = (idle && head_write && resolved && allowed)
-          || (in_write && !write_drop && next_valid[q] && next[q].kind == GX_XQ_WRITE
-              && !next[q].held && allowed);
-      write_cand_entry[q] = in_write ? next[q] : head[q];
-      write_cand_hash[q] = in_write ? next_hash[q] : head_hash[q];
-      write_cand_spec[q] = in_write;
-      write_cand_charged[q] = in_write || !drop;
+          || (head_in_write && !write_drop && next_write && !wait_valid[q] && allowed)
+          || (head_in_read && read_kind == GX_XQ_READ && !in_write && next_write && next_apart
+              && allowed);
+      write_cand_position[q] = head_in_write || head_in_read;
+      write_cand_entry[q] = write_cand_position[q] ? next[q] : head[q];
+      write_cand_hash[q] = write_cand_position[q] ? next_hash[q] : head_hash[q];
+      write_cand_spec[q] = head_in_write;
+      write_cand_charged[q] = write_cand_position[q] || !drop;
     end
   end
 
@@ -276,16 +300,18 @@ module gx_chan_heads
     assert property (@(posedge clk) disable iff (!rst_n)
       queue_pop[q] && head[q].kind == GX_XQ_WRITE && head[q].held |-> held_ok[q]);
 
-    a_no_pop_while_waiting :
-    assert property (@(posedge clk) disable iff (!rst_n) queue_pop[q] |-> !wait_valid[q]);
+    a_no_pick_while_waiting :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wait_valid[q] |-> !read_cand_valid[q] && !write_cand_valid[q]);
+
+    a_one_stage_per_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid && read_onehot[q] && write_valid && write_onehot[q]
+      |-> read_position != write_position);
 
     a_pop_head :
     assert property (@(posedge clk) disable iff (!rst_n) queue_pop[q] |-> head_valid[q]);
   end
-
-  a_one_wait :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    read_wait && write_wait |-> (read_onehot & write_onehot) == '0);
 
   a_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) (read_valid |-> $onehot(

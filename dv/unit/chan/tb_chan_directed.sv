@@ -38,6 +38,8 @@ module tb_chan_directed;
   localparam int STREAM_START = 60;
   localparam int STREAM_WINDOW = 160;
   localparam int STREAM_TRACKERS = 48;
+  localparam int ORDER_GROUPS = WDB_ENTRIES / 4;
+  localparam int ORDER_READY = 30;
   localparam real STREAM_VALID_MIN = 0.95;
 
   typedef struct packed {
@@ -648,6 +650,72 @@ module tb_chan_directed;
     end_test("two completions per cycle");
   endtask
 
+  // Two hosts alternate reads and writes to different lines of their pages
+  // Each sub-queue holds both kinds in turn, so the entry behind a head that
+  // waits in one issue stage has to go to the other stage for the channel to
+  // issue a read and a write in every cycle.
+  task automatic test_mixed_queues();
+    begin_test("mixed queues");
+    for (int h = 0; h < HOSTS; h++) begin
+      reserve[h] = 0;
+    end
+    @(negedge clk);
+    egress_open = '1;
+    reset_block();
+    @(negedge clk);
+    fork
+      queue_stream(0, 0, 1'b1, 1'b1);
+      queue_stream(1, 1, 1'b1, 1'b1);
+    join
+    measure_streams("mixed queues");
+    drain("mixed queues");
+    end_test("mixed queues");
+  endtask
+
+  // Reads and writes of one line follow each other in one sub-queue
+  // Each group writes one line and reads it back, and reads another line and
+  // then writes it, half of them with the two reads swapped so that accesses
+  // of different lines alternate too. The entry behind a head goes to the
+  // other stage only for another line, so the read of the first line returns
+  // the written data and the read of the second line the old data. Two other hosts keep the address
+  // queues full and the memory takes addresses at random, so that a head
+  // often waits in its stage while the entry behind it could issue.
+  task automatic test_same_line_order();
+    begin_test("same line order");
+    for (int h = 0; h < HOSTS; h++) begin
+      reserve[h] = 0;
+    end
+    @(negedge clk);
+    egress_open  = '1;
+    memory_ready = ORDER_READY;
+    reset_block();
+    @(negedge clk);
+    fork
+      queue_stream(1, 1, 1'b1, 1'b0);
+      queue_stream(2, 2, 1'b0, 1'b1);
+    join
+    for (int i = 0; i < ORDER_GROUPS; i++) begin
+      caddr_t first;
+      caddr_t second;
+      first  = host_line(0, 64, 2 * i);
+      second = host_line(0, 64, 2 * i + 1);
+      queue(0, 1'b1, 4 * i, first);
+      if (i % 2 == 0) begin
+        queue(0, 1'b0, 4 * i + 1, second);
+        queue(0, 1'b0, 4 * i + 2, first);
+        expected[key_of(0, 4*i+2)].data = wdb_data[(4*i)%WDB_ENTRIES];
+      end else begin
+        queue(0, 1'b0, 4 * i + 1, first);
+        expected[key_of(0, 4*i+1)].data = wdb_data[(4*i)%WDB_ENTRIES];
+        queue(0, 1'b0, 4 * i + 2, second);
+      end
+      queue(0, 1'b1, 4 * i + 3, second);
+    end
+    drain("same line order");
+    memory_ready = 100;
+    end_test("same line order");
+  endtask
+
   initial begin
     string only;
     egress_open = '0;
@@ -663,6 +731,8 @@ module tb_chan_directed;
     if (only == "" || only == "data_before_address") test_data_before_address();
     if (only == "" || only == "write_backlog") test_write_backlog();
     if (only == "" || only == "two_completions") test_two_completions();
+    if (only == "" || only == "mixed_queues") test_mixed_queues();
+    if (only == "" || only == "same_line_order") test_same_line_order();
     $display("%0d passed, %0d failed", passed_tests, failed_tests);
     $finish;
   end
