@@ -147,8 +147,16 @@ module gx_chan_tracker
   logic [SIDES-1:0] output_free;
   logic [SIDES-1:0] keeps;
   logic [HOSTS-1:0] just_taken;
-  logic [SIDES-1:0][HOSTS-1:0] pick_open;
-  logic [SIDES-1:0][HOSTS-1:0] pick_request;
+  logic [HOSTS-1:0] read_open;
+  logic [HOSTS-1:0] read_request;
+  logic [HOSTS-1:0] read_grant;
+  logic read_pick;
+  logic [HOST_W-1:0] read_pick_host;
+  logic [HOSTS-1:0] write_open;
+  logic [HOSTS-1:0] write_request;
+  logic [HOSTS-1:0] write_grant;
+  logic write_pick;
+  logic [HOST_W-1:0] write_pick_host;
   logic [SIDES-1:0][HOSTS-1:0] pick_grant;
   logic [SIDES-1:0][HOST_W-1:0] pick_host;
   logic [SIDES-1:0] pick;
@@ -346,13 +354,23 @@ module gx_chan_tracker
 
   always_comb begin
     for (int h = 0; h < HOSTS; h++) begin
-      pick_open[READ_SIDE][h] = output_free[READ_SIDE] && cpl_ready[h]
-          && (list_count[READ_SIDE][h] != '0)
+      read_open[h] = output_free[READ_SIDE] && cpl_ready[h] && (list_count[READ_SIDE][h] != '0)
           && !(keeps[WRITE_SIDE] && cpl_host[WRITE_SIDE] == HOST_W'(h));
     end
-    pick_request[READ_SIDE] = ((pick_open[READ_SIDE] & ~just_taken) != '0)
-        ? (pick_open[READ_SIDE] & ~just_taken) : pick_open[READ_SIDE];
+    read_request = ((read_open & ~just_taken) != '0) ? (read_open & ~just_taken) : read_open;
   end
+
+  gx_rr_arb #(
+      .N(HOSTS)
+  ) u_read_pick_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(read_request),
+      .advance(read_pick),
+      .grant(read_grant),
+      .grant_index(read_pick_host),
+      .grant_valid(read_pick)
+  );
 
   // Send a read straight to the output
   // A read beat whose host has nothing listed goes to the output register in
@@ -360,37 +378,41 @@ module gx_chan_tracker
   // still written, and the list remains the way in when the output is busy.
   assign bypass = r_valid && output_free[READ_SIDE] && cpl_ready[r_owner]
       && (list_count[READ_SIDE][r_owner] == '0)
-      && !(keeps[WRITE_SIDE] && cpl_host[WRITE_SIDE] == r_owner)
-      && (pick_open[READ_SIDE] == '0);
+      && !(keeps[WRITE_SIDE] && cpl_host[WRITE_SIDE] == r_owner) && (read_open == '0);
 
-  assign read_next_valid = keeps[READ_SIDE] || pick[READ_SIDE] || bypass;
+  assign read_next_valid = keeps[READ_SIDE] || read_pick || bypass;
   assign read_next_host = keeps[READ_SIDE] ? cpl_host[READ_SIDE]
-      : pick[READ_SIDE] ? pick_host[READ_SIDE] : r_owner;
+      : read_pick ? read_pick_host : r_owner;
 
   always_comb begin
     for (int h = 0; h < HOSTS; h++) begin
-      pick_open[WRITE_SIDE][h] = output_free[WRITE_SIDE] && cpl_ready[h]
+      write_open[h] = output_free[WRITE_SIDE] && cpl_ready[h]
           && (list_count[WRITE_SIDE][h] != '0)
           && !(read_next_valid && read_next_host == HOST_W'(h));
     end
-    pick_request[WRITE_SIDE] = ((pick_open[WRITE_SIDE] & ~just_taken) != '0)
-        ? (pick_open[WRITE_SIDE] & ~just_taken) : pick_open[WRITE_SIDE];
+    write_request = ((write_open & ~just_taken) != '0) ? (write_open & ~just_taken) : write_open;
   end
 
-  for (genvar side = 0; side < SIDES; side++) begin : g_pick
-    gx_rr_arb #(
-        .N(HOSTS)
-    ) u_pick_arb (
-        .clk(clk),
-        .rst_n(rst_n),
-        .request(pick_request[side]),
-        .advance(pick[side]),
-        .grant(pick_grant[side]),
-        .grant_index(pick_host[side]),
-        .grant_valid(pick[side])
-    );
+  gx_rr_arb #(
+      .N(HOSTS)
+  ) u_write_pick_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(write_request),
+      .advance(write_pick),
+      .grant(write_grant),
+      .grant_index(write_pick_host),
+      .grant_valid(write_pick)
+  );
 
-    assign pick_tracker[side] = list_head[side][pick_host[side]];
+  assign pick = {write_pick, read_pick};
+  assign pick_host = {write_pick_host, read_pick_host};
+  assign pick_grant = {write_grant, read_grant};
+
+  always_comb begin
+    for (int side = 0; side < SIDES; side++) begin
+      pick_tracker[side] = list_head[side][pick_host[side]];
+    end
   end
 
   // Find each event's predecessor in its host list
