@@ -223,35 +223,48 @@ data corruption or hang.
        cycle, where T is the 16 copy trackers and the shared trackers that no
        ``HOST_TRACKER_MIN`` reserves, and R the far round trip. The share is
        the smaller term in these tests, so a page should take 512 cycles at
-       share 512 and 128 at 2048. After two changes (a copy buffer per source
-       channel, then copies on shared pool trackers) ``copy_rate_large``
-       measures 514.6 cycles a page at 512 and 167.9 at 2048, where it
-       measured 514.6 and 503.7 before the pool trackers.
-       ``gx_top_slots16_large``, counting while eight commands are in flight,
-       measures 522 to 535 cycles a page at 512 and 175 to 178 at 2048 on the
-       far channels, and ``gx_top_slots16_small`` 516 and 141 on its one far
-       channel (1,100 at both shares before). Each test asserts the share's
+       share 512 and 128 at 2048. ``copy_rate_large`` measures 514.6 cycles a
+       page at 512 and 167.9 at 2048. ``gx_top_slots16_large``, counting while
+       eight commands are in flight, measured 522 to 535 cycles a page at 512
+       and 175 to 178 at 2048 on the far channels, and ``gx_top_slots16_small``
+       516 and 141 on its one far channel. Each test asserts the share's
        figure to within one read, so all three fail by 1 to 5% at 512 and by
        10 to 39% at 2048, and stay in ``dv/tests.list`` marked as known
-       issues. Where the rest of the time at 2048 goes (copy issue after the
-       limiter, buffer release, write trackers on the near channel) is not
-       measured. Sixteen migrations at once, one of them aborted by a copy
-       error, work on both builds, and ``migration.all_slots_busy`` is hit on
-       both.
+       issues. At 2048 a probe of ``copy_rate_large`` over 5,000 cycles found
+       no wait after the limiter (a copy read issues in the cycle its token
+       reaches the class, and the token queue was empty in 63% of cycles), no
+       wait in the copy buffer (it held less than one line on average) and
+       few waits at the near channels (a copy write waited in 8% of the cycles
+       it was offered). The far part's 64 reservations were all in use
+       in 42% of cycles. A reservation lives about 140 cycles: 3 from its grant
+       to the token, and 135 from the token to the read data, at the memory
+       model's far round trip of 126 cycles. The part therefore allows at most
+       0.46 lines per cycle (140 cycles a page), whereas 64 / R assumes a
+       reservation lasts one round trip. In another 21% of cycles no slot
+       asked for a line, because only 7.6 of the 16 slots were busy on average
+       and the copying ones had reserved all their lines. Neither the part
+       size nor the supply of migrations is in the channel, and neither was
+       changed. The loss of 1% at 512 was not examined.
    * - Victim miss behind an aggressor's table reads
      - Failing test
      - ``gx_top_table_backlog_small`` has host 1 miss on every read, so that
        its table reads fill the class at share 512, and measures 48 misses of
-       host 0. They take 258 to 280 cycles against the bound of 228 that the
-       test derives from *Channel sharing* (its table read behind at most the
-       class transfer in flight and one turn of the other host). That is about
-       eight class slots of waiting where the bound allows three. The bound
-       meets the assumptions of *Channel sharing*: the memory accepts every
-       cycle, the victim has one request outstanding, so it waits for no
-       hazard, tracker or write data, and its table queue has been empty in
-       the last ``RATE_WINDOW`` cycles. The table reads are taken from the
-       class in arrival order instead of from one queue per host by the two
-       tiers, which the guaranteed-rate arbitration adds. On the large
-       build, whose bound of 294 cycles allows a turn of each of seven other
-       hosts, the longest of 48 misses takes 217 cycles and the test passes.
-       The small test stays in ``dv/tests.list`` marked as a known issue.
+       host 0. They take 226.5 cycles on average and at most 243 against the
+       bound of 228 that the test derives from *Channel sharing* (its table
+       read behind at most the class transfer in flight and one turn of the
+       other host), and 21 of them go over. The bound meets the assumptions
+       of *Channel sharing*: the memory accepts every cycle, the victim has
+       one request outstanding, so it waits for no hazard, tracker or write
+       data, and its table queue has been empty in the last ``RATE_WINDOW``
+       cycles. The small build has the per-host table-read queues and the two
+       tiers of the class, and they work: a victim's table read enters its
+       queue in the cycle after it reaches the class port, beside the
+       aggressor's full queue, and issues at the next paced class slot, at
+       most 8 cycles later. The time is spent before the class port, where the
+       victim's table read arrives 28 to 56 cycles after its host request
+       (measured on 30 misses), against the 13 cycles of one bank pass that the
+       bound allows. That path (bank queue, bank arbitration and the miss path
+       to the walker) was not examined further. On the large build, whose
+       bound of 294 cycles allows a turn of each of seven other hosts, the
+       longest of 48 misses takes 217 cycles and the test passes. The small
+       test stays in ``dv/tests.list`` marked as a known issue.
