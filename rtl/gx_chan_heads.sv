@@ -260,7 +260,7 @@ module gx_chan_heads
       in_write = write_valid && write_onehot[q];
       head_in_read = in_read && !read_position;
       head_in_write = in_write && !write_position;
-      idle = !in_read && !in_write && !wait_valid[q];
+      idle = !head_in_read && !head_in_write && !wait_valid[q];
       allowed = hint[q%HOSTS];
 
       head_read = head_valid[q] && head[q].kind == GX_XQ_READ;
