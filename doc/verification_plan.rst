@@ -905,7 +905,10 @@ the tracker pool when it has room for one more tracker, with the rest reserved
 for a third host, and checks every cycle that the trackers held and reserved
 never exceed the pool. The write follows the read by every offset from -8 to
 8 cycles, so the two reach the pool in the same cycle whatever the depth of
-their issue paths, and the test fails if they never do.
+their issue paths, and the test fails if they never do. M15 is caught by the
+same testbench, where a read and a write of one host meet in the same way
+while that host has one reserved tracker left and the pool has none beyond
+the reservations.
 
 The same testbench holds a read completion that took the bypass from its R
 beat: it closes the egress in the first cycle the completion is offered,

@@ -716,6 +716,54 @@ module tb_chan_directed;
     end_test("same line order");
   endtask
 
+  // A read and a write of one host meet at the pool when that host has one
+  // reserved tracker left and the pool no room beyond the reservations.
+  // Exactly one of them may take a tracker.
+  task automatic test_last_reserved();
+    begin_test("last reserved tracker");
+    for (int offset = -OFFSET_SPAN; offset <= OFFSET_SPAN; offset++) begin
+      for (int h = 0; h < HOSTS; h++) begin
+        reserve[h] = 0;
+      end
+      reserve[READ_HOST] = OPEN_TRACKERS;
+      reserve[RESERVED_HOST] = POOL - OPEN_TRACKERS;
+      @(negedge clk);
+      egress_open = '0;
+      reset_block();
+
+      // Use all but one reserved tracker, with completions held at the egress
+      @(negedge clk);
+      for (int i = 0; i < OPEN_TRACKERS - 1; i++) begin
+        queue(READ_HOST, 1'b0, i, host_line(READ_HOST, 1, i));
+      end
+      repeat (SETTLE_CYCLES) @(posedge clk);
+
+      // Offer a read and a write of the same host
+      fork
+        begin
+          repeat (1 + (offset < 0 ? -offset : 0)) @(negedge clk);
+          queue(READ_HOST, 1'b0, 100, host_line(READ_HOST, 2, 0));
+        end
+        begin
+          repeat (1 + (offset > 0 ? offset : 0)) @(negedge clk);
+          queue(READ_HOST, 1'b1, 101, host_line(READ_HOST, 3, 0));
+        end
+      join
+      repeat (SETTLE_CYCLES) @(posedge clk);
+      if (held[READ_HOST] != OPEN_TRACKERS) begin
+        fail($sformatf(
+             "offset %0d: host %0d holds %0d trackers, its reservation is %0d",
+             offset,
+             READ_HOST,
+             held[READ_HOST],
+             OPEN_TRACKERS
+             ));
+      end
+      drain($sformatf("offset %0d", offset));
+    end
+    end_test("last reserved tracker");
+  endtask
+
   initial begin
     string only;
     egress_open = '0;
@@ -728,6 +776,7 @@ module tb_chan_directed;
     end
     if (only == "" || only == "held_bypass") test_held_bypass();
     if (only == "" || only == "pool_contention") test_pool_contention();
+    if (only == "" || only == "last_reserved") test_last_reserved();
     if (only == "" || only == "data_before_address") test_data_before_address();
     if (only == "" || only == "write_backlog") test_write_backlog();
     if (only == "" || only == "two_completions") test_two_completions();
