@@ -314,6 +314,10 @@ transfer, so that the memory and its monitors can tell them apart. A write
 carries all byte strobes except a host write, which carries the host's
 strobes. The ID is a tracker index of the channel, and IDs are reused only
 after their response. A class transfer may use any ID. ``r_ready`` and ``b_ready`` are high at all times outside reset.
+Write data beats follow the order of the write addresses. A beat may be
+presented before its address, and the block never waits for ``AWREADY``
+before it raises ``WVALID``, so a subordinate may hold either ready low until
+it sees both.
 
 .. list-table:: Traffic on the channels
    :header-rows: 1
