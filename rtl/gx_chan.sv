@@ -151,6 +151,11 @@ module gx_chan
   logic write_charged;
   logic [HASH_W-1:0] write_hash;
   logic [HOST_W-1:0] write_host;
+  logic [HOSTS-1:0] write_host_onehot;
+  logic write_granted;
+  logic wdb_request;
+  logic [GX_HOST_W-1:0] wdb_host;
+  logic [GX_WDB_W-1:0] wdb_index;
   logic write_conflict;
   logic [TRACKER_W-1:0] write_conflict_tracker;
   logic write_ok;
@@ -439,8 +444,20 @@ module gx_chan
   // Dropped halves take a tracker too, so they complete through the same
   // path as every other host access.
   assign write_host = HOST_W'(write_entry.host);
+
+  // Match the grant against the stage's host
+  // Each sub-queue holds one host, so the host comes from the registered
+  // sub-queue bits and no decode sits on the grant path.
+  always_comb begin
+    write_host_onehot = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      write_host_onehot |= write_onehot[b*HOSTS+:HOSTS];
+    end
+  end
+
+  assign write_granted = (wdb_read_grant & write_host_onehot) != '0;
   assign write_issue = write_valid && !write_drop && !write_conflict && write_ok && aw_room
-      && w_room && wdb_read_grant[write_host] && !class_write_issue;
+      && w_room && write_granted && !class_write_issue;
   assign write_drop_done = write_valid && write_drop && write_ok;
   assign write_cancel = write_valid && ((!write_drop && write_conflict) || !write_ok);
   assign write_done = write_issue || write_drop_done;
@@ -473,9 +490,29 @@ module gx_chan
     end
   end
 
-  assign wdb_read_valid = write_valid && !write_drop;
-  assign wdb_read_host  = write_entry.host;
-  assign wdb_read_index = write_entry.wdb_index;
+  // Request the write-data read from registers of its own
+  // The request and its grant cross the top in one cycle, so the port gets
+  // registers that drive nothing else. They load on charged entries only,
+  // which keeps synthesis from merging them with the write stage.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wdb_request <= 1'b0;
+      wdb_host <= '0;
+      wdb_index <= '0;
+    end else if (write_load) begin
+      wdb_request <= write_pick_charged;
+      if (write_pick_charged) begin
+        wdb_host  <= write_pick_entry.host;
+        wdb_index <= write_pick_entry.wdb_index;
+      end
+    end else if (write_done || write_cancel) begin
+      wdb_request <= 1'b0;
+    end
+  end
+
+  assign wdb_read_valid = wdb_request;
+  assign wdb_read_host  = wdb_host;
+  assign wdb_read_index = wdb_index;
 
   // Allocate host trackers
   gx_chan_pool #(
@@ -718,6 +755,19 @@ module gx_chan
 
   a_wdb_granted :
   assert property (@(posedge clk) disable iff (!rst_n) write_issue |-> wdb_read_grant[write_host]);
+
+  a_wdb_request_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wdb_read_valid == (write_valid && !write_drop));
+
+  a_wdb_request_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wdb_read_valid |-> wdb_read_host == write_entry.host
+      && wdb_read_index == write_entry.wdb_index);
+
+  a_write_host_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid |-> write_host_onehot == HOSTS'(1) << write_host);
 
   a_wdb_request_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
