@@ -84,7 +84,9 @@ module gx_wb_buffer
   logic [ENTRIES-1:0] lookup_match;
   logic [ENTRIES-1:0] blocked;
   logic [ENTRIES-1:0] ready_to_issue;
+  logic [ENTRIES-1:0] finished;
   logic [ENTRIES-1:0] freeing;
+  logic finished_pinned;
   logic [ENTRIES-1:0] relock_ready;
   logic [INDEX_W-1:0] push_index;
   logic [INDEX_W-1:0] lookup_entry;
@@ -93,7 +95,8 @@ module gx_wb_buffer
   logic [INDEX_W-1:0] release_entry;
   logic [INDEX_W-1:0] relock_done_entry;
   logic [NN-1:0][INDEX_W-1:0] response_entry;
-  logic [COUNT_W-1:0] free_count;
+  logic [COUNT_W-1:0] next_free;
+  logic [15:0] available_after;
   logic [RESERVED_W-1:0] reserved;
 
   // Pick the lowest set bit
@@ -148,19 +151,17 @@ module gx_wb_buffer
     // An entry that a fetch pins in this cycle stays, even when its write
     // response came back, because the fill will read it.
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      freeing[entry] = valid[entry] && responded[entry] && !pinned[entry]
-          && !relock_pending[entry] && !relock_busy[entry]
-          && !(lookup_hit && lookup_entry == INDEX_W'(entry));
+      finished[entry] = valid[entry] && responded[entry] && !pinned[entry]
+          && !relock_pending[entry] && !relock_busy[entry];
+      freeing[entry] = finished[entry] && !(lookup_hit && lookup_entry == INDEX_W'(entry));
     end
-    issue_valid = (ready_to_issue != '0);
-    issue_entry = lowest(ready_to_issue);
-    issue_tline = tline[issue_entry];
+    issue_valid  = (ready_to_issue != '0);
+    issue_entry  = lowest(ready_to_issue);
+    issue_tline  = tline[issue_entry];
     relock_valid = (relock_ready != '0);
     relock_entry = lowest(relock_ready);
     relock_tline = tline[relock_entry];
     relock_owner = owner[relock_entry];
-    free_count = COUNT_W'($countones(~valid));
-    available = 32'(free_count) > 32'(reserved);
   end
 
   assign entry_tline = tline;
@@ -172,6 +173,32 @@ module gx_wb_buffer
       reserved <= '0;
     end else begin
       reserved <= reserved + RESERVED_W'(take) - RESERVED_W'(push_valid) - RESERVED_W'(give);
+    end
+  end
+
+  // Compare free entries with reservations for each late change
+  // The pipeline reads available early in the cycle, so it is registered from
+  // the counts of the next cycle. A fetch that pins a finished entry, take,
+  // push and give arrive late and only select among the compares.
+  assign next_free = COUNT_W'($countones(~valid | finished));
+  assign finished_pinned = lookup_valid && (lookup_match & finished) != '0;
+
+  always_comb begin
+    for (int change = 0; change < 16; change++) begin
+      logic [RESERVED_W-1:0] reserved_after;
+      logic [COUNT_W-1:0] free_after;
+      reserved_after = reserved + RESERVED_W'(change[2]) - RESERVED_W'(change[1])
+          - RESERVED_W'(change[0]);
+      free_after = next_free - COUNT_W'(change[3]) - COUNT_W'(change[1]);
+      available_after[change] = 32'(free_after) > 32'(reserved_after);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      available <= 1'b1;
+    end else begin
+      available <= available_after[{finished_pinned, take, push_valid, give}];
     end
   end
 
@@ -201,6 +228,8 @@ module gx_wb_buffer
       end
 
       // Take a dirty victim as the newest copy of its line
+      // A free entry is never pinned or waiting on a relock, so the push
+      // leaves those flags alone and keeps off their late paths.
       if (push_valid) begin
         valid[push_index] <= 1'b1;
         tline[push_index] <= push_tline;
@@ -209,9 +238,6 @@ module gx_wb_buffer
         responded[push_index] <= 1'b0;
         failed[push_index] <= 1'b0;
         newest[push_index] <= 1'b1;
-        pinned[push_index] <= 1'b0;
-        relock_pending[push_index] <= 1'b0;
-        relock_busy[push_index] <= 1'b0;
         older[push_index] <= same_line & ~responded & ~freeing;
         for (int entry = 0; entry < ENTRIES; entry++) begin
           if (same_line[entry]) begin
@@ -274,6 +300,15 @@ module gx_wb_buffer
   );
 
 `ifndef SYNTHESIS
+  a_available_count :
+  assert property (@(posedge clk) disable iff (!rst_n) available == ($countones(
+      ~valid
+  ) > 32'(reserved)));
+
+  a_free_entries_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (~valid & (pinned | relock_pending | relock_busy)) == '0);
+
   a_push_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> reserved != '0 && valid != '1);
 
