@@ -121,19 +121,21 @@ data corruption or hang.
        leaves coverage out until a run fits its time.
    * - Reads past the end of an array
      - Elaboration warning
-     - ``make elab`` passes, but warns that a read can pass the end of five
+     - ``make elab`` passes, but warns that a read can pass the end of
        arrays whose depths are not powers of two: the 224-word RAMs of each
-       channel's trackers (``rtl/gx_chan_tracker.sv``) and the 224 copy-owned
-       flags of the pool (``rtl/gx_chan_pool.sv``),
+       channel's trackers (``rtl/gx_chan_tracker.sv``),
        the 12-line RAMs and tags of a near channel's copy buffer part
-       (``rtl/gx_copy_buffer.sv``), and the 17 buckets of the share limiter
-       (``rtl/gx_share_limiter.sv``). Every index is produced by a counter or
-       a free list that stays below the depth, and the RAM wrapper asserts in
-       simulation that every enabled address lies below its depth, but no
-       assertion checks the pool flags, the copy tags or the buckets, and a
-       netlist would read any value past the end. The removal index of the
-       hot-page tracker is only as wide as the hosts of the build, and the
-       small build no longer warns on it.
+       (``rtl/gx_copy_buffer.sv``), and the 224 copy records of the class
+       (``borrow_info`` of ``rtl/gx_chan_class.sv``). Every index is produced
+       by a counter or a free list that stays below the depth. The RAM wrapper
+       asserts in simulation that every enabled address lies below its depth,
+       and assertions check the ring indices of the copy buffer tags and the
+       pool index of every copy record read, but a netlist would read any
+       value past the end. The pool's copy marks, the class's write failure
+       marks and the share limiter's 17 buckets no longer warn, because their
+       lookups are padded to the index range or decoded per entry. The removal
+       index of the hot-page tracker is only as wide as the hosts of the
+       build, and the small build no longer warns on it.
    * - Mutant M34
      - Waived
      - M34 (``rtl/gx_hot_table.sv``) breaks a tie of the candidate sort on a
@@ -156,30 +158,37 @@ data corruption or hang.
    * - Host weights at the channels
      - Failing test
      - ``gx_top_weights_large`` backlogs all eight hosts (weights 1, 1, 2, 2,
-       4, 4, 8, 8) on far channel 0. With reads the channel is valid in every
-       cycle and every host gets its weight share to within 0.1%. With writes
-       the shares are within the tolerance, but AW is valid in only 90.9% of
-       cycles (0.686 AW per cycle where the memory accepts 0.75), so the
-       hosts are held ahead of the channel and the test fails its check that
-       the channel is the narrow point. At a memory that accepts every cycle,
-       the hosts of weight 8 got 25.7% of the AW grants against 26.7%.
-       ``gx_top_weights_small`` (weights 1 and 3, memory accepting 26% of
-       cycles) gives the hosts 25.0% and 75.0% of the grants in each
-       direction, but AW is valid in only 82.1% of cycles (0.216 AW per cycle
-       where the memory accepts 0.26), so it fails the same check. Both stay
-       in ``dv/tests.list`` marked as known issues.
+       4, 4, 8, 8) on far channel 0, behind a memory that takes addresses and
+       data in 75% of cycles at random. With reads every host gets its weight
+       share to within 0.1%. With writes AW is now valid in 100.0% of cycles
+       (0.707 AW per cycle), but the two hosts of weight 8 get 3,719 and 3,714
+       grants where their share is 3,771 with a tolerance of 50 (26.3% against
+       26.7%). Their sub-queues at the channel run empty in about 0.5% of
+       cycles while their requests are still on the way from the banks, and
+       each time the deficit round robin ends their turn. The test stays in
+       ``dv/tests.list`` marked as a known issue. ``gx_top_weights_small``
+       passes since write data no longer waits for its address.
    * - Grant gap after a host ran alone
      - Failing test
      - ``gx_top_alone_then_all_large`` and ``gx_top_alone_then_all_small`` run
        one host alone on a far channel and then every host, with the far round
-       trip cut to 8 cycles. The test requires the channel's AR and AW valid
-       in at least 95% of the cycles with every host backlogged, because T(h)
-       holds only for a host that always has an eligible head, and both builds
-       give 50.2 to 50.3% in each direction, so the hosts wait ahead of the
-       channel arbiter and the cause of that limit is not yet known. On the
-       large build one gap of host 1 reached 168 cycles against T(h) of 165
-       (weights 1, share 512, ``RATE_BURST`` 16). Both tests stay in
-       ``dv/tests.list`` marked as known issues.
+       trip cut to 8 cycles, and require AR and AW valid in at least 95% of
+       the cycles with every host backlogged. Both builds gave 50.2 to 50.3%,
+       because a channel returned one completion, and so freed one tracker,
+       per cycle, which held its reads and writes together to one per cycle.
+       Completions now leave on a read and a write port, and the large build
+       passes with 99.9 to 100.0% in each direction and a longest gap of 144
+       cycles against T(h) of 165 (it was 168). The small build then gave
+       57.9%, because a sub-queue that alternates reads and writes issued one
+       entry every two cycles. With the entry behind a head now picked for the
+       other direction, it gives 68.0% in each direction, with a longest gap of
+       5 cycles against 42. Each of its two hosts sends only 0.68 requests per
+       cycle: a host's stream stays on one page, so it passes one bank, and
+       the eight sub-queue credits of that host and bank cover about 12 cycles
+       of the loop from bank admission to the return of the credit. A trial
+       with 16 credits, not kept, gave 86.4%, with the host ports then
+       limiting. ``gx_top_alone_then_all_small`` stays in ``dv/tests.list``
+       marked as a known issue.
    * - 256 tags outstanding, small build
      - Failing test
      - *Host ports* lets a host have all 256 tags outstanding, whatever its mix
@@ -203,35 +212,48 @@ data corruption or hang.
        cycle, where T is the 16 copy trackers and the shared trackers that no
        ``HOST_TRACKER_MIN`` reserves, and R the far round trip. The share is
        the smaller term in these tests, so a page should take 512 cycles at
-       share 512 and 128 at 2048. After two changes (a copy buffer per source
-       channel, then copies on shared pool trackers) ``copy_rate_large``
-       measures 514.6 cycles a page at 512 and 167.9 at 2048, where it
-       measured 514.6 and 503.7 before the pool trackers.
-       ``gx_top_slots16_large``, counting while eight commands are in flight,
-       measures 522 to 535 cycles a page at 512 and 175 to 178 at 2048 on the
-       far channels, and ``gx_top_slots16_small`` 516 and 141 on its one far
-       channel (1,100 at both shares before). Each test asserts the share's
+       share 512 and 128 at 2048. ``copy_rate_large`` measures 514.6 cycles a
+       page at 512 and 167.9 at 2048. ``gx_top_slots16_large``, counting while
+       eight commands are in flight, measured 522 to 535 cycles a page at 512
+       and 175 to 178 at 2048 on the far channels, and ``gx_top_slots16_small``
+       516 and 141 on its one far channel. Each test asserts the share's
        figure to within one read, so all three fail by 1 to 5% at 512 and by
        10 to 39% at 2048, and stay in ``dv/tests.list`` marked as known
-       issues. Where the rest of the time at 2048 goes (copy issue after the
-       limiter, buffer release, write trackers on the near channel) is not
-       measured. Sixteen migrations at once, one of them aborted by a copy
-       error, work on both builds, and ``migration.all_slots_busy`` is hit on
-       both.
+       issues. At 2048 a probe of ``copy_rate_large`` over 5,000 cycles found
+       no wait after the limiter (a copy read issues in the cycle its token
+       reaches the class, and the token queue was empty in 63% of cycles), no
+       wait in the copy buffer (it held less than one line on average) and
+       few waits at the near channels (a copy write waited in 8% of the cycles
+       it was offered). The far part's 64 reservations were all in use
+       in 42% of cycles. A reservation lives about 140 cycles: 3 from its grant
+       to the token, and 135 from the token to the read data, at the memory
+       model's far round trip of 126 cycles. The part therefore allows at most
+       0.46 lines per cycle (140 cycles a page), whereas 64 / R assumes a
+       reservation lasts one round trip. In another 21% of cycles no slot
+       asked for a line, because only 7.6 of the 16 slots were busy on average
+       and the copying ones had reserved all their lines. Neither the part
+       size nor the supply of migrations is in the channel, and neither was
+       changed. The loss of 1% at 512 was not examined.
    * - Victim miss behind an aggressor's table reads
      - Failing test
      - ``gx_top_table_backlog_small`` has host 1 miss on every read, so that
        its table reads fill the class at share 512, and measures 48 misses of
-       host 0. They take 258 to 280 cycles against the bound of 228 that the
-       test derives from *Channel sharing* (its table read behind at most the
-       class transfer in flight and one turn of the other host). That is about
-       eight class slots of waiting where the bound allows three. The bound
-       meets the assumptions of *Channel sharing*: the memory accepts every
-       cycle, the victim has one request outstanding, so it waits for no
-       hazard, tracker or write data, and its table queue has been empty in
-       the last ``RATE_WINDOW`` cycles. The table reads are taken from the
-       class in arrival order instead of from one queue per host by the two
-       tiers, which the guaranteed-rate arbitration adds. On the large
-       build, whose bound of 294 cycles allows a turn of each of seven other
-       hosts, the longest of 48 misses takes 217 cycles and the test passes.
-       The small test stays in ``dv/tests.list`` marked as a known issue.
+       host 0. They take 226.5 cycles on average and at most 243 against the
+       bound of 228 that the test derives from *Channel sharing* (its table
+       read behind at most the class transfer in flight and one turn of the
+       other host), and 21 of them go over. The bound meets the assumptions
+       of *Channel sharing*: the memory accepts every cycle, the victim has
+       one request outstanding, so it waits for no hazard, tracker or write
+       data, and its table queue has been empty in the last ``RATE_WINDOW``
+       cycles. The small build has the per-host table-read queues and the two
+       tiers of the class, and they work: a victim's table read enters its
+       queue in the cycle after it reaches the class port, beside the
+       aggressor's full queue, and issues at the next paced class slot, at
+       most 8 cycles later. The time is spent before the class port, where the
+       victim's table read arrives 28 to 56 cycles after its host request
+       (measured on 30 misses), against the 13 cycles of one bank pass that the
+       bound allows. That path (bank queue, bank arbitration and the miss path
+       to the walker) was not examined further. On the large build, whose
+       bound of 294 cycles allows a turn of each of seven other hosts, the
+       longest of 48 misses takes 217 cycles and the test passes. The small
+       test stays in ``dv/tests.list`` marked as a known issue.

@@ -207,6 +207,14 @@ cycle, and the two halves of a mirrored or held write go to two different
 channels, so each sub-queue has a single write port. A host's head on a
 channel is picked round robin among its bank sub-queues.
 
+While a head waits in the issue stage of its direction, the entry behind it
+may be picked too: for the same direction, or for the other direction when it
+is a plain read or write (not a token or a held half) whose 12-bit line fold
+differs from the head's. A host's accesses to different lines have no order,
+and the hazard check orders the rest, so a sub-queue that alternates reads and
+writes issues one entry per cycle. A sub-queue can then lose two entries in
+one cycle, and it returns the second credit a cycle later.
+
 Migration protocol
 ------------------
 
@@ -485,6 +493,22 @@ check compares the host and a 12-bit fold of the line address, so a collision
 of two lines only delays a head. Only one class transfer per direction waits
 for acceptance at a time. Room in the copy-read queue rotates between hosts, so
 a host whose only waiting head is a token is not starved.
+
+Completions leave the channel on two ports, one for reads and one for writes,
+so a channel that issues a read and a write in every cycle also frees two
+trackers in every cycle. Each host's egress takes one completion per channel
+and cycle, so the two ports never address the same host in one cycle, and the
+read port picks its host first. A host that took a completion is presented
+again in the next cycle only when no other host waits on that port, because
+its egress may not be ready right after a take. The channel drives one
+completion bus per host, and the data of every bus comes from the read port.
+
+The AXI port queues two addresses per direction and six write data beats.
+A W beat is offered as soon as its data is queued, in address order, and never
+waits for the handshake of its address, because a subordinate may wait for
+``WVALID`` before it raises ``AWREADY``. The four extra data beats keep write
+addresses issuing while the subordinate takes data more slowly than
+addresses.
 
 The rate counters of *Channel sharing* in the interface specification are kept
 by ``gx_rate_tier``, one instance in the arbiter of each remap bank and one in

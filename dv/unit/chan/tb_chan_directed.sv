@@ -24,14 +24,32 @@ module tb_chan_directed;
   localparam int OFFSET_SPAN = 8;
   localparam int HOLD_HOST = 3;
 
+  // Writes of the data-path tests, and the address share they must keep
+  localparam int ORDER_WRITES = 16;
+  localparam int BACKLOG_HOSTS = 4;
+  localparam int BACKLOG_WRITES = 256;
+  localparam int BACKLOG_READY = 50;
+  localparam int BACKLOG_WINDOW = 1000;
+  localparam real BACKLOG_AW_MIN = 0.95;
+
+  // Streams of the issue-rate tests, one page of 64 lines at a time, in a
+  // bank of their own per host
+  localparam int STREAM_ACCESSES = 256;
+  localparam int STREAM_START = 60;
+  localparam int STREAM_WINDOW = 160;
+  localparam int STREAM_TRACKERS = 48;
+  localparam int ORDER_GROUPS = WDB_ENTRIES / 4;
+  localparam int ORDER_READY = 30;
+  localparam real STREAM_VALID_MIN = 0.95;
+
   typedef struct packed {
-    logic write;
+    logic  write;
     line_t data;
   } expect_t;
 
   // Clock and reset
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
   longint cycle = 0;
   always #1 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -54,8 +72,8 @@ module tb_chan_directed;
   logic [GX_WDB_W-1:0] wdb_read_index;
   logic [HOSTS-1:0] wdb_read_grant;
   gx_wdata_t [HOSTS-1:0] wdb_read_data;
-  logic cpl_valid;
-  gx_cpl_t cpl;
+  logic [HOSTS-1:0] cpl_valid;
+  gx_cpl_t [HOSTS-1:0] cpl;
   logic [HOSTS-1:0] cpl_ready;
   logic [GX_EPOCHS-1:0][1:0] epoch_done;
   gx_axi_req_t axi_req;
@@ -100,6 +118,8 @@ module tb_chan_directed;
   // Memory with a fixed latency
   int unsigned memory_errors;
   int unsigned memory_outstanding;
+  int unsigned memory_ready = 100;
+  logic memory_aw_after_w = 1'b0;
 
   tb_chan_mem #(
       .MAX_OUTSTANDING(256),
@@ -112,10 +132,11 @@ module tb_chan_directed;
       .latency_min(8),
       .latency_max(8),
       .b_delay_max(2),
-      .ready_percent(100),
+      .ready_percent(memory_ready),
       .poison_mask('0),
       .poison_match('0),
       .poison_enable(1'b0),
+      .aw_after_w(memory_aw_after_w),
       .errors(memory_errors),
       .outstanding(memory_outstanding)
   );
@@ -257,8 +278,10 @@ module tb_chan_directed;
         id_host[int'(axi_req.aw.id)] = host_of(axi_req.aw.addr[GX_AXI_ADDR_W-1:6]);
         held[id_host[int'(axi_req.aw.id)]]++;
       end
-      if (cpl_valid && cpl_ready[cpl.host]) begin
-        take_completion();
+      for (int h = 0; h < HOSTS; h++) begin
+        if (cpl_valid[h] && cpl_ready[h]) begin
+          take_completion(cpl[h]);
+        end
       end
       if (fault_valid) begin
         fail($sformatf("unexpected fault, code %0d host %0d", fault.code, fault.host));
@@ -268,7 +291,7 @@ module tb_chan_directed;
   end
 
   // Check a completion against the request and its memory line
-  task automatic take_completion();
+  task automatic take_completion(gx_cpl_t cpl);
     int key;
     key = key_of(cpl.host, cpl.tag);
     held[int'(cpl.host)]--;
@@ -278,8 +301,8 @@ module tb_chan_directed;
     end
     delivered[key] = delivered.exists(key) ? delivered[key] + 1 : 1;
     if (delivered[key] > 1) begin
-      fail($sformatf("completion host %0d tag %0d delivered %0d times", cpl.host, cpl.tag,
-                     delivered[key]));
+      fail($sformatf(
+           "completion host %0d tag %0d delivered %0d times", cpl.host, cpl.tag, delivered[key]));
     end
     if ((cpl.op == GX_OP_WRITE) != expected[key].write) begin
       fail($sformatf("completion host %0d tag %0d has the wrong op", cpl.host, cpl.tag));
@@ -293,20 +316,23 @@ module tb_chan_directed;
   endtask
 
   // Check that a waiting completion stays put
-  logic last_waiting;
-  gx_cpl_t last_cpl;
+  logic [HOSTS-1:0] last_waiting;
+  gx_cpl_t [HOSTS-1:0] last_cpl;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      last_waiting <= 1'b0;
+      last_waiting <= '0;
     end else begin
-      if (last_waiting && !cpl_valid) begin
-        fail($sformatf("waiting completion host %0d tag %0d withdrawn", last_cpl.host,
-                       last_cpl.tag));
-      end else if (last_waiting && cpl != last_cpl) begin
-        fail($sformatf("waiting completion host %0d tag %0d changed", last_cpl.host, last_cpl.tag));
+      for (int h = 0; h < HOSTS; h++) begin
+        if (last_waiting[h] && !cpl_valid[h]) begin
+          fail($sformatf(
+               "waiting completion host %0d tag %0d withdrawn", last_cpl[h].host, last_cpl[h].tag));
+        end else if (last_waiting[h] && cpl[h] != last_cpl[h]) begin
+          fail($sformatf(
+               "waiting completion host %0d tag %0d changed", last_cpl[h].host, last_cpl[h].tag));
+        end
       end
-      last_waiting <= cpl_valid && !cpl_ready[cpl.host];
+      last_waiting <= cpl_valid & ~cpl_ready;
       last_cpl <= cpl;
     end
   end
@@ -323,8 +349,8 @@ module tb_chan_directed;
     end
     if (claimed > POOL && !over_reported) begin
       over_reported = 1'b1;
-      fail($sformatf("trackers held and reserved add up to %0d, above the pool of %0d", claimed,
-                     POOL));
+      fail($sformatf(
+           "trackers held and reserved add up to %0d, above the pool of %0d", claimed, POOL));
     end
   endtask
 
@@ -334,7 +360,8 @@ module tb_chan_directed;
     if (rst_n && dut.u_pool.contention) begin
       contention_seen = 1'b1;
     end
-    if (rst_n && cpl_valid && dut.u_tracker.cpl_bypass && !cpl_ready[cpl.host]) begin
+    if (rst_n && dut.u_tracker.cpl_valid[0] && dut.u_tracker.cpl_bypass
+        && !cpl_ready[dut.u_tracker.cpl[0].host]) begin
       bypass_held_seen = 1'b1;
     end
   end
@@ -360,8 +387,8 @@ module tb_chan_directed;
     end
     repeat (20) @(posedge clk);
     if (delivered.size() != expected.size()) begin
-      fail($sformatf("%s: %0d of %0d completions delivered", name, delivered.size(),
-                     expected.size()));
+      fail($sformatf("%s: %0d of %0d completions delivered", name, delivered.size(), expected.size()
+           ));
     end
     if (memory_errors != 0) begin
       fail($sformatf("%s: memory model reported %0d protocol errors", name, memory_errors));
@@ -410,8 +437,13 @@ module tb_chan_directed;
       end
       repeat (SETTLE_CYCLES) @(posedge clk);
       if (held[READ_HOST] != OPEN_TRACKERS - 1) begin
-        fail($sformatf("offset %0d: host %0d holds %0d trackers after the fill, expected %0d",
-                       offset, READ_HOST, held[READ_HOST], OPEN_TRACKERS - 1));
+        fail($sformatf(
+             "offset %0d: host %0d holds %0d trackers after the fill, expected %0d",
+             offset,
+             READ_HOST,
+             held[READ_HOST],
+             OPEN_TRACKERS - 1
+             ));
       end
 
       // Offer the read and the write
@@ -430,8 +462,12 @@ module tb_chan_directed;
       $display("%0t offset %0d: read host holds %0d, write host holds %0d", $time, offset,
                held[READ_HOST], held[WRITE_HOST]);
       if (granted != OPEN_TRACKERS) begin
-        fail($sformatf("offset %0d: the open hosts hold %0d trackers, expected %0d", offset,
-                       granted, OPEN_TRACKERS));
+        fail($sformatf(
+             "offset %0d: the open hosts hold %0d trackers, expected %0d",
+             offset,
+             granted,
+             OPEN_TRACKERS
+             ));
       end
 
       // Release the egress, and the waiting side takes its tracker
@@ -459,34 +495,273 @@ module tb_chan_directed;
       egress_open = '1;
       reset_block();
       caddr = host_line(HOLD_HOST, 5, i);
-      key = key_of(HOLD_HOST, 7);
+      key   = key_of(HOLD_HOST, 7);
       @(negedge clk);
       queue(HOLD_HOST, 1'b0, 7, caddr);
 
       // Close the egress in the cycle the completion appears
-      do @(negedge clk); while (!cpl_valid);
-      if (cpl.host != GX_HOST_W'(HOLD_HOST) || cpl.tag != GX_TAG_W'(7)) begin
-        fail($sformatf("hold %0d: completion of host %0d tag %0d offered", holds[i], cpl.host,
-                       cpl.tag));
+      do @(negedge clk); while (cpl_valid == '0);
+      if (!cpl_valid[HOLD_HOST] || cpl[HOLD_HOST].tag != GX_TAG_W'(7)) begin
+        fail($sformatf(
+             "hold %0d: the completion of host %0d tag 7 is not offered", holds[i], HOLD_HOST));
       end
       egress_open[HOLD_HOST] = 1'b0;
       repeat (holds[i]) @(negedge clk);
       if (delivered.exists(key)) begin
         fail($sformatf("hold %0d: completion taken while the egress was closed", holds[i]));
       end
-      if (!cpl_valid || cpl.host != GX_HOST_W'(HOLD_HOST) || cpl.tag != GX_TAG_W'(7)) begin
+      if (!cpl_valid[HOLD_HOST] || cpl[HOLD_HOST].tag != GX_TAG_W'(7)) begin
         fail($sformatf("hold %0d: the read completion is not waiting at the output", holds[i]));
       end
       drain($sformatf("hold %0d", holds[i]));
       if (!delivered.exists(key) || delivered[key] != 1) begin
-        fail($sformatf("hold %0d: completion delivered %0d times", holds[i],
-                       delivered.exists(key) ? delivered[key] : 0));
+        fail($sformatf(
+             "hold %0d: completion delivered %0d times",
+             holds[i],
+             delivered.exists(
+                 key
+             ) ? delivered[key] : 0
+             ));
       end
     end
     if (!bypass_held_seen) begin
       fail("no bypassed completion waited at a closed egress");
     end
     end_test("held bypass");
+  endtask
+
+  // A subordinate that waits for write data before it takes the address
+  task automatic test_data_before_address();
+    begin_test("data before address");
+    for (int h = 0; h < HOSTS; h++) begin
+      reserve[h] = 0;
+    end
+    @(negedge clk);
+    egress_open = '1;
+    memory_aw_after_w = 1'b1;
+    reset_block();
+    @(negedge clk);
+    for (int i = 0; i < ORDER_WRITES; i++) begin
+      queue(i % HOSTS, 1'b1, i, host_line(i % HOSTS, 10 + i, i));
+    end
+    drain("data before address");
+    memory_aw_after_w = 1'b0;
+    end_test("data before address");
+  endtask
+
+  // Backlogged writes at a memory that takes addresses and data at random
+  // Data beats that lag their addresses must not hold further addresses back.
+  task automatic test_write_backlog();
+    int unsigned valid_cycles;
+    real busy;
+    begin_test("write backlog");
+    for (int h = 0; h < HOSTS; h++) begin
+      reserve[h] = 0;
+    end
+    @(negedge clk);
+    egress_open  = '1;
+    memory_ready = BACKLOG_READY;
+    reset_block();
+    @(negedge clk);
+    for (int i = 0; i < BACKLOG_WRITES; i++) begin
+      for (int h = 0; h < BACKLOG_HOSTS; h++) begin
+        queue(h, 1'b1, i, host_line(h, 20 + i / 64, i % 64));
+      end
+    end
+    repeat (SETTLE_CYCLES) @(posedge clk);
+    valid_cycles = 0;
+    for (int c = 0; c < BACKLOG_WINDOW; c++) begin
+      @(posedge clk);
+      if (axi_req.aw_valid) begin
+        valid_cycles++;
+      end
+    end
+    busy = real'(valid_cycles) / real'(BACKLOG_WINDOW);
+    $display("%0t write backlog: AW valid in %.1f%% of %0d cycles", $time, 100.0 * busy,
+             BACKLOG_WINDOW);
+    if (busy < BACKLOG_AW_MIN) begin
+      fail($sformatf("AW valid in only %.1f%% of cycles with writes queued", 100.0 * busy));
+    end
+    memory_ready = 100;
+    drain("write backlog");
+    end_test("write backlog");
+  endtask
+
+  // Queue a stream of one host in pages of one bank
+  // Pages 64 apart share their bank, and an offset of one moves the stream
+  // to the next bank. Every access has a line and a tag of its own.
+  task automatic queue_stream(int unsigned host, int unsigned bank, bit reads, bit writes);
+    for (int i = 0; i < STREAM_ACCESSES; i++) begin
+      logic write;
+      write = writes && (!reads || i % 2 == 1);
+      queue(host, write, i, host_line(host, 64 * (1 + i / 64) + bank, i % 64));
+    end
+  endtask
+
+  // Count the cycles in which AR and AW are valid over a window
+  task automatic measure_streams(string name);
+    int unsigned ar_cycles;
+    int unsigned aw_cycles;
+    real ar_busy;
+    real aw_busy;
+    repeat (STREAM_START) @(posedge clk);
+    ar_cycles = 0;
+    aw_cycles = 0;
+    for (int c = 0; c < STREAM_WINDOW; c++) begin
+      @(posedge clk);
+      ar_cycles += axi_req.ar_valid ? 1 : 0;
+      aw_cycles += axi_req.aw_valid ? 1 : 0;
+    end
+    ar_busy = real'(ar_cycles) / real'(STREAM_WINDOW);
+    aw_busy = real'(aw_cycles) / real'(STREAM_WINDOW);
+    $display("%0t %s: AR valid in %.1f%%, AW valid in %.1f%% of %0d cycles", $time, name,
+             100.0 * ar_busy, 100.0 * aw_busy, STREAM_WINDOW);
+    if (ar_busy < STREAM_VALID_MIN || aw_busy < STREAM_VALID_MIN) begin
+      fail($sformatf(
+           "%s: AR valid in %.1f%% and AW in %.1f%% of cycles",
+           name,
+           100.0 * ar_busy,
+           100.0 * aw_busy
+           ));
+    end
+  endtask
+
+  // One host reads and another writes, each at one access per cycle
+  // Each direction then finishes one access per cycle, so the channel has to
+  // hand the egress a read and a write completion in the same cycle. The
+  // trackers open to the two hosts cover the round trip of both directions,
+  // and a slower return uses them up within the settling time.
+  task automatic test_two_completions();
+    begin_test("two completions per cycle");
+    for (int h = 0; h < HOSTS; h++) begin
+      reserve[h] = 0;
+    end
+    reserve[RESERVED_HOST] = POOL - STREAM_TRACKERS;
+    @(negedge clk);
+    egress_open = '1;
+    reset_block();
+    @(negedge clk);
+    fork
+      queue_stream(0, 0, 1'b1, 1'b0);
+      queue_stream(1, 1, 1'b0, 1'b1);
+    join
+    measure_streams("two completions per cycle");
+    drain("two completions per cycle");
+    end_test("two completions per cycle");
+  endtask
+
+  // Two hosts alternate reads and writes to different lines of their pages
+  // Each sub-queue holds both kinds in turn, so the entry behind a head that
+  // waits in one issue stage has to go to the other stage for the channel to
+  // issue a read and a write in every cycle.
+  task automatic test_mixed_queues();
+    begin_test("mixed queues");
+    for (int h = 0; h < HOSTS; h++) begin
+      reserve[h] = 0;
+    end
+    @(negedge clk);
+    egress_open = '1;
+    reset_block();
+    @(negedge clk);
+    fork
+      queue_stream(0, 0, 1'b1, 1'b1);
+      queue_stream(1, 1, 1'b1, 1'b1);
+    join
+    measure_streams("mixed queues");
+    drain("mixed queues");
+    end_test("mixed queues");
+  endtask
+
+  // Reads and writes of one line follow each other in one sub-queue
+  // Each group writes one line and reads it back, and reads another line and
+  // then writes it, half of them with the two reads swapped so that accesses
+  // of different lines alternate too. The entry behind a head goes to the
+  // other stage only for another line, so the read of the first line returns
+  // the written data and the read of the second line the old data. Two other hosts keep the address
+  // queues full and the memory takes addresses at random, so that a head
+  // often waits in its stage while the entry behind it could issue.
+  task automatic test_same_line_order();
+    begin_test("same line order");
+    for (int h = 0; h < HOSTS; h++) begin
+      reserve[h] = 0;
+    end
+    @(negedge clk);
+    egress_open  = '1;
+    memory_ready = ORDER_READY;
+    reset_block();
+    @(negedge clk);
+    fork
+      queue_stream(1, 1, 1'b1, 1'b0);
+      queue_stream(2, 2, 1'b0, 1'b1);
+    join
+    for (int i = 0; i < ORDER_GROUPS; i++) begin
+      caddr_t first;
+      caddr_t second;
+      first  = host_line(0, 64, 2 * i);
+      second = host_line(0, 64, 2 * i + 1);
+      queue(0, 1'b1, 4 * i, first);
+      if (i % 2 == 0) begin
+        queue(0, 1'b0, 4 * i + 1, second);
+        queue(0, 1'b0, 4 * i + 2, first);
+        expected[key_of(0, 4*i+2)].data = wdb_data[(4*i)%WDB_ENTRIES];
+      end else begin
+        queue(0, 1'b0, 4 * i + 1, first);
+        expected[key_of(0, 4*i+1)].data = wdb_data[(4*i)%WDB_ENTRIES];
+        queue(0, 1'b0, 4 * i + 2, second);
+      end
+      queue(0, 1'b1, 4 * i + 3, second);
+    end
+    drain("same line order");
+    memory_ready = 100;
+    end_test("same line order");
+  endtask
+
+  // A read and a write of one host meet at the pool when that host has one
+  // reserved tracker left and the pool no room beyond the reservations.
+  // Exactly one of them may take a tracker.
+  task automatic test_last_reserved();
+    begin_test("last reserved tracker");
+    for (int offset = -OFFSET_SPAN; offset <= OFFSET_SPAN; offset++) begin
+      for (int h = 0; h < HOSTS; h++) begin
+        reserve[h] = 0;
+      end
+      reserve[READ_HOST] = OPEN_TRACKERS;
+      reserve[RESERVED_HOST] = POOL - OPEN_TRACKERS;
+      @(negedge clk);
+      egress_open = '0;
+      reset_block();
+
+      // Use all but one reserved tracker, with completions held at the egress
+      @(negedge clk);
+      for (int i = 0; i < OPEN_TRACKERS - 1; i++) begin
+        queue(READ_HOST, 1'b0, i, host_line(READ_HOST, 1, i));
+      end
+      repeat (SETTLE_CYCLES) @(posedge clk);
+
+      // Offer a read and a write of the same host
+      fork
+        begin
+          repeat (1 + (offset < 0 ? -offset : 0)) @(negedge clk);
+          queue(READ_HOST, 1'b0, 100, host_line(READ_HOST, 2, 0));
+        end
+        begin
+          repeat (1 + (offset > 0 ? offset : 0)) @(negedge clk);
+          queue(READ_HOST, 1'b1, 101, host_line(READ_HOST, 3, 0));
+        end
+      join
+      repeat (SETTLE_CYCLES) @(posedge clk);
+      if (held[READ_HOST] != OPEN_TRACKERS) begin
+        fail($sformatf(
+             "offset %0d: host %0d holds %0d trackers, its reservation is %0d",
+             offset,
+             READ_HOST,
+             held[READ_HOST],
+             OPEN_TRACKERS
+             ));
+      end
+      drain($sformatf("offset %0d", offset));
+    end
+    end_test("last reserved tracker");
   endtask
 
   initial begin
@@ -501,6 +776,12 @@ module tb_chan_directed;
     end
     if (only == "" || only == "held_bypass") test_held_bypass();
     if (only == "" || only == "pool_contention") test_pool_contention();
+    if (only == "" || only == "last_reserved") test_last_reserved();
+    if (only == "" || only == "data_before_address") test_data_before_address();
+    if (only == "" || only == "write_backlog") test_write_backlog();
+    if (only == "" || only == "two_completions") test_two_completions();
+    if (only == "" || only == "mixed_queues") test_mixed_queues();
+    if (only == "" || only == "same_line_order") test_same_line_order();
     $display("%0d passed, %0d failed", passed_tests, failed_tests);
     $finish;
   end
