@@ -7,6 +7,7 @@ module gx_csr
     parameter gx_cfg_t CFG = GX_CFG_LARGE,
     parameter int unsigned N_FAULT = 1,
     parameter int unsigned N_FATAL = 1,
+    parameter int unsigned N_LOST = 1,
     // Only a testbench narrows the drop count, to reach its saturation
     parameter int unsigned DROPS_W = 32
 ) (
@@ -40,6 +41,7 @@ module gx_csr
     // Fault and fatal reports
     input logic      [N_FAULT-1:0] fault_valid,
     input gx_fault_t [N_FAULT-1:0] fault,
+    input logic      [ N_LOST-1:0] fault_lost,
     input logic      [N_FATAL-1:0] fatal_set,
 
     // Table init
@@ -399,12 +401,14 @@ module gx_csr
   gx_fault_log #(
       .SOURCES(SOURCES),
       .DEPTH  (CFG.fault_depth),
-      .LOST_W (LOST_W)
+      .LOST_W (LOST_W),
+      .DROPPED(N_LOST)
   ) u_fault_log (
       .clk(clk),
       .rst_n(rst_n),
       .arrive_valid(arrive_valid),
       .arrive_fault(arrive_fault),
+      .dropped(fault_lost),
       .head_valid(log_head_valid),
       .head(log_head),
       .pop(log_pop),

@@ -5,7 +5,9 @@ module gx_fault_log
 #(
     parameter int unsigned SOURCES = 2,
     parameter int unsigned DEPTH   = 32,
-    parameter int unsigned LOST_W  = 16
+    parameter int unsigned LOST_W  = 16,
+    // Flags of faults that a unit dropped before its report
+    parameter int unsigned DROPPED = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,6 +15,7 @@ module gx_fault_log
     // Reports, one per source and cycle
     input logic      [SOURCES-1:0] arrive_valid,
     input gx_fault_t [SOURCES-1:0] arrive_fault,
+    input logic      [DROPPED-1:0] dropped,
 
     // Log head
     output logic head_valid,
@@ -26,7 +29,7 @@ module gx_fault_log
 );
 
   localparam int unsigned INDEX_W = ($clog2(SOURCES) > 0) ? $clog2(SOURCES) : 1;
-  localparam int unsigned NUMBER_W = $clog2(SOURCES + 1);
+  localparam int unsigned NUMBER_W = $clog2(SOURCES + DROPPED + 1);
   localparam int unsigned SUM_W = LOST_W + NUMBER_W + 1;
   localparam logic [SUM_W-1:0] LOST_LIMIT = SUM_W'({LOST_W{1'b1}});
 
@@ -38,6 +41,7 @@ module gx_fault_log
   logic [SOURCES-1:0] drain;
   logic [SOURCES-1:0] lost;
   logic [SOURCES-1:0] lost_seen;
+  logic [DROPPED-1:0] dropped_seen;
   logic [NUMBER_W-1:0] lost_number;
   logic [NUMBER_W-1:0] lost_added;
   logic [SUM_W-1:0] lost_sum;
@@ -117,17 +121,22 @@ module gx_fault_log
     for (int source = 0; source < SOURCES; source++) begin
       lost_number += NUMBER_W'(lost_seen[source]);
     end
+    for (int flag = 0; flag < DROPPED; flag++) begin
+      lost_number += NUMBER_W'(dropped_seen[flag]);
+    end
   end
 
   assign lost_sum = SUM_W'(lost_count) - SUM_W'(lost_taken) + SUM_W'(lost_added);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lost_seen  <= '0;
+      lost_seen <= '0;
+      dropped_seen <= '0;
       lost_added <= '0;
       lost_count <= '0;
     end else begin
-      lost_seen  <= lost;
+      lost_seen <= lost;
+      dropped_seen <= dropped;
       lost_added <= lost_number;
       lost_count <= (lost_sum > LOST_LIMIT) ? '1 : LOST_W'(lost_sum);
     end
@@ -135,7 +144,7 @@ module gx_fault_log
 
 `ifndef SYNTHESIS
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({arrive_valid, pop}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({arrive_valid, dropped, pop}));
 
   a_push_from_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> buffer_valid[grant_index]);

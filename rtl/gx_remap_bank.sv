@@ -62,6 +62,7 @@ module gx_remap_bank
     // Faults
     output logic fault_valid,
     output gx_fault_t fault,
+    output logic [NN:0] fault_lost,
     output logic fatal_set,
 
     // Table init
@@ -463,6 +464,7 @@ module gx_remap_bank
       .locked_fault_host(locked_fault_host),
       .fault_valid(fault_valid),
       .fault(fault),
+      .fault_lost(fault_lost),
       .fatal_set(fatal_set),
       .init_start(init_start),
       .init_done(init_done)

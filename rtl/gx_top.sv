@@ -70,6 +70,7 @@ module gx_top
   logic init_done;
   logic [Faults-1:0] fault_valid;
   gx_fault_t [Faults-1:0] fault;
+  logic [Banks-1:0][NearChans:0] fault_lost;
   logic [Fatals-1:0] fatal_set;
 
   // Host front end
@@ -339,7 +340,8 @@ module gx_top
         .init_done(bank_init_done[b]),
         .fatal_set(fatal_set[b]),
         .fault_valid(fault_valid[FaultBank+b]),
-        .fault(fault[FaultBank+b])
+        .fault(fault[FaultBank+b]),
+        .fault_lost(fault_lost[b])
     );
   end
 
@@ -578,7 +580,8 @@ module gx_top
   gx_csr #(
       .CFG(CFG),
       .N_FAULT(Faults),
-      .N_FATAL(Fatals)
+      .N_FATAL(Fatals),
+      .N_LOST(Banks * (NearChans + 1))
   ) u_csr (
       .clk(clk),
       .rst_n(rst_n),
@@ -602,6 +605,7 @@ module gx_top
       .cpl(cmd_cpl),
       .fault_valid(fault_valid),
       .fault(fault),
+      .fault_lost(fault_lost),
       .fatal_set(fatal_set),
       .init_start(init_start),
       .init_done(init_done),

@@ -81,9 +81,10 @@ module gx_walker
     input logic [GX_TLINE_W-1:0] locked_fault_tline,
     input logic [GX_HOST_W-1:0] locked_fault_host,
 
-    // Errors
+    // Errors, and faults dropped by a full queue
     output logic fault_valid,
     output gx_fault_t fault,
+    output logic [NN:0] fault_lost,
     output logic fatal_set,
 
     // Table init
@@ -97,8 +98,11 @@ module gx_walker
   localparam int unsigned STEP_W = GX_TLINE_W + 1 - ((CFG.banks == 1) ? 0 : 2);
   localparam int unsigned FAULT_DEPTH = 2;
 
-  // Source index of an init write, above every buffer index
-  localparam logic [INDEX_W-1:0] INIT_INDEX = INDEX_W'(1) << (INDEX_W - 1);
+  // An init write carries the low bits of its step in the source index,
+  // above every buffer index
+  localparam int unsigned INIT_TAG_W = INDEX_W - 1;
+  localparam int unsigned INIT_TAGS = 1 << INIT_TAG_W;
+  localparam int unsigned STEP_HIGH_W = STEP_W - INIT_TAG_W;
 
   typedef struct packed {
     logic [GX_MSHR_W-1:0]  mshr;
@@ -161,6 +165,12 @@ module gx_walker
   logic [GX_TLINE_W:0] init_outstanding;
   logic init_issue;
   logic [NN-1:0] init_chan_match;
+  logic [INIT_TAGS-1:0] init_busy;
+  logic init_step_free;
+  logic [INIT_TAG_W-1:0] init_tag;
+  logic [STEP_W-1:0] init_last;
+  logic [STEP_HIGH_W-1:0] init_last_high_less;
+  logic [NN-1:0][GX_TLINE_W-1:0] init_fault_line;
 
   logic [NN-1:0] fault_push;
   logic [NN-1:0] fault_push_ready;
@@ -325,6 +335,8 @@ module gx_walker
   always_comb begin
     init_line = init_line_wide[GX_TLINE_W-1:0];
     init_line_valid = !init_steps_done && init_line_wide < init_lines;
+    init_tag = init_step[INIT_TAG_W-1:0];
+    init_step_free = !init_busy[init_tag];
     for (int chan = 0; chan < NN; chan++) begin
       init_chan_match[chan] = table_chan(init_line[0]) == GX_NEAR_W'(chan);
     end
@@ -351,7 +363,8 @@ module gx_walker
   always_comb begin
     for (int chan = 0; chan < NN; chan++) begin
       slot_free[chan] = !creq_valid[chan] || creq_ready[chan];
-      load_init[chan] = init_active && init_line_valid && init_chan_match[chan] && slot_free[chan];
+      load_init[chan] = init_active && init_line_valid && init_step_free && init_chan_match[chan]
+          && slot_free[chan];
       load_fetch[chan] = !init_active && fetch_head_valid[chan] && slot_free[chan]
           && !(issue_valid && prefer_write[chan] && issue_chan == GX_NEAR_W'(chan))
           && !(issue_start && issue_chan == GX_NEAR_W'(chan))
@@ -369,7 +382,7 @@ module gx_walker
       end else if (load_init[chan]) begin
         creq_next[chan].kind   = GX_CLS_TABLE_WRITE;
         creq_next[chan].caddr  = table_caddr(init_line, regs.table_base);
-        creq_next[chan].source = {GX_BANK_W'(BANK), INIT_INDEX};
+        creq_next[chan].source = {GX_BANK_W'(BANK), 1'b1, init_tag};
         for (int slot = 0; slot < GX_ENTRIES_PER_TLINE; slot++) begin
           creq_next[chan].data[32*slot+:32] = {
             1'b0, 1'b0, GX_TIER_FAR, init_line, GX_SLOT_IN_TLINE_W'(slot)
@@ -429,10 +442,10 @@ module gx_walker
       chan_done_valid[chan] = mine && cres[chan].kind == GX_CLS_TABLE_READ;
       chan_done_mshr[chan] = GX_MSHR_W'(index);
       chan_done_error[chan] = cres[chan].status != GX_CRES_OKAY;
-      response_valid[chan] = mine && cres[chan].kind == GX_CLS_TABLE_WRITE && index != INIT_INDEX;
+      response_valid[chan] = mine && cres[chan].kind == GX_CLS_TABLE_WRITE && !index[INDEX_W-1];
       response_index[chan] = GX_WB_W'(index);
       response_error[chan] = cres[chan].status != GX_CRES_OKAY;
-      init_response[chan] = mine && cres[chan].kind == GX_CLS_TABLE_WRITE && index == INIT_INDEX;
+      init_response[chan] = mine && cres[chan].kind == GX_CLS_TABLE_WRITE && index[INDEX_W-1];
       init_error[chan] = init_response[chan] && cres[chan].status != GX_CRES_OKAY;
 
       fault_push[chan] = (chan_done_valid[chan] || response_valid[chan] || init_response[chan])
@@ -460,6 +473,30 @@ module gx_walker
         end
       end else begin
         fault_next[chan].code = GX_FAULT_TABLE_WRITE;
+        fault_next[chan].info = {
+          table_caddr(init_fault_line[chan], regs.table_base), GX_LINE_OFFSET_W'(0)
+        };
+      end
+    end
+  end
+
+  // Step of a failed init write
+  // At most one write per tag is in flight, so the step is the latest one
+  // issued with the tag of the response. The top bit of the step lies past
+  // every table line.
+  always_comb begin
+    for (int chan = 0; chan < NN; chan++) begin
+      logic [INIT_TAG_W-1:0] tag;
+      logic [STEP_W-1:0] step;
+      tag = cres[chan].source[INIT_TAG_W-1:0];
+      step = {
+        (tag > init_last[INIT_TAG_W-1:0]) ? init_last_high_less : init_last[STEP_W-1:INIT_TAG_W],
+        tag
+      };
+      if (CFG.banks == 1) begin
+        init_fault_line[chan] = GX_TLINE_W'(step);
+      end else begin
+        init_fault_line[chan] = GX_TLINE_W'({step, GX_BANK_W'(BANK) ^ step[1:0] ^ step[3:2]});
       end
     end
   end
@@ -468,8 +505,9 @@ module gx_walker
   assign fatal_set = ((response_valid & response_error) != '0) || (init_error != '0);
 
   // Faults, a small queue per channel
-  // A fault that finds its queue full is dropped. That takes table errors on
-  // both near channels in nearly every cycle for several cycles.
+  // A fault that finds its queue full is dropped and reported as lost. That
+  // takes table errors on both near channels in nearly every cycle for
+  // several cycles.
   for (genvar chan = 0; chan < NN; chan++) begin : g_fault
     gx_fifo #(
         .T(gx_fault_t),
@@ -514,6 +552,9 @@ module gx_walker
       // verilator lint_on PINCONNECTEMPTY
   );
 
+  // Report the faults dropped by the queues
+  assign fault_lost = {locked_fault_valid && !locked_fault_ready, fault_push & ~fault_push_ready};
+
   always_comb begin
     locked_pop = 1'b0;
     fault_pop = '0;
@@ -551,6 +592,30 @@ module gx_walker
   // Init state
   assign init_issue = (load_init != '0);
 
+  // Init writes in flight, by tag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_busy <= '0;
+    end else if (init_start) begin
+      init_busy <= '0;
+    end else begin
+      for (int tag = 0; tag < INIT_TAGS; tag++) begin
+        logic done;
+        done = 1'b0;
+        for (int chan = 0; chan < NN; chan++) begin
+          if (init_response[chan] && cres[chan].source[INIT_TAG_W-1:0] == INIT_TAG_W'(tag)) begin
+            done = 1'b1;
+          end
+        end
+        if (init_issue && init_tag == INIT_TAG_W'(tag)) begin
+          init_busy[tag] <= 1'b1;
+        end else if (done) begin
+          init_busy[tag] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_active <= 1'b0;
@@ -558,15 +623,23 @@ module gx_walker
       init_lines <= '0;
       init_step <= '0;
       init_outstanding <= '0;
+      init_last <= '0;
+      init_last_high_less <= '0;
     end else if (init_start) begin
       init_active <= 1'b1;
       init_done <= 1'b0;
       init_lines <= (GX_TLINE_W + 1)'((regs.pool_pages + 30'(15)) >> GX_SLOT_IN_TLINE_W);
       init_step <= '0;
       init_outstanding <= '0;
+      init_last <= '0;
+      init_last_high_less <= '0;
     end else begin
       if (init_active && !init_steps_done && (init_issue || !init_line_valid)) begin
         init_step <= init_step + STEP_W'(1);
+      end
+      if (init_issue) begin
+        init_last <= init_step;
+        init_last_high_less <= init_step[STEP_W-1:INIT_TAG_W] - STEP_HIGH_W'(1);
       end
       init_outstanding <= init_outstanding + (GX_TLINE_W + 1)'(init_issue)
           - (GX_TLINE_W + 1)'($countones(
@@ -600,6 +673,15 @@ module gx_walker
   a_init_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
     init_response != '0 |-> init_outstanding != '0);
+
+  for (genvar chan = 0; chan < NN; chan++) begin : g_init_checks
+    a_init_tag_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      init_response[chan] |-> init_busy[cres[chan].source[INIT_TAG_W-1:0]]);
+  end
+
+  a_init_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) init_issue |-> !init_busy[init_tag]);
 
   a_init_idle :
   assert property (@(posedge clk) disable iff (!rst_n) init_start |-> !fetch_valid && !push_valid);

@@ -172,6 +172,7 @@ module gx_tiering_tb;
       .cpl(cpl),
       .fault_valid(1'b0),
       .fault('0),
+      .fault_lost('0),
       .fatal_set(1'b0),
       .init_start(init_start),
       .init_done(1'b0),

@@ -105,6 +105,7 @@ module gx_remap_tb #(
   gx_derr_t [HOSTS-1:0] terr;
   logic fault_valid;
   gx_fault_t fault;
+  logic [NN:0] fault_lost;
   logic fatal_set;
   logic init_start;
   logic init_done;
@@ -148,6 +149,7 @@ module gx_remap_tb #(
       .terr(terr),
       .fault_valid(fault_valid),
       .fault(fault),
+      .fault_lost(fault_lost),
       .fatal_set(fatal_set),
       .init_start(init_start),
       .init_done(init_done)
@@ -190,7 +192,13 @@ module gx_remap_tb #(
     int count;
     count = 0;
     for (int other = 0; other < TLINES; other++) begin
-      if (line_bank(other) == BANK && line_set(other) == line_set(tline) && locked_line[other]) begin
+      if (line_bank(
+              other
+          ) == BANK && line_set(
+              other
+          ) == line_set(
+              tline
+          ) && locked_line[other]) begin
         count++;
       end
     end
@@ -338,6 +346,9 @@ module gx_remap_tb #(
   int extra_read_delay[int];
   int extra_write_delay[int];
   bit release_write[int];
+  bit hold_write[int];
+  bit init_error_armed[int];
+  int init_errors_fired;
   bit hold_read[int];
   int read_latency_max;
   int write_latency_max;
@@ -356,6 +367,8 @@ module gx_remap_tb #(
   int fault_write_count;
   int fatal_count;
   int fault_hosts[$];
+  logic [GX_AXI_ADDR_W-1:0] fault_write_info[$];
+  int fault_lost_count;
 
   // Host drivers
   always @(posedge clk) begin
@@ -688,8 +701,8 @@ module gx_remap_tb #(
       end
       GX_MEV_FETCH_ERROR: begin
         check(slots[slot].op_pending, "fetch error without an operation");
-        check(read_errors_fired.exists(slots[slot].page / 16) || locked_set_of(slots[slot].page / 16),
-              "fetch error without a read error or a locked set");
+        check(read_errors_fired.exists(slots[slot].page / 16) || locked_set_of(slots[slot].page / 16
+              ), "fetch error without a read error or a locked set");
         slots[slot].op_pending = 0;
         mev_fetch_errors++;
       end
@@ -820,8 +833,8 @@ module gx_remap_tb #(
           if (!tag_accepted[index][error_tag]) begin
             check(0, "error completion of a request that is not outstanding");
           end else begin
-            check(read_errors_fired.exists(outstanding[index][error_tag].page / 16)
-                      || locked_set_of(outstanding[index][error_tag].page / 16),
+            check(read_errors_fired.exists(outstanding[index][error_tag].page / 16
+                  ) || locked_set_of(outstanding[index][error_tag].page / 16),
                   "error completion without a table read error or a locked set");
             check((terr[index].op == GX_OP_WRITE) == outstanding[index][error_tag].write,
                   "error completion op");
@@ -847,6 +860,7 @@ module gx_remap_tb #(
                 "table read fault without a read error or a locked set");
         end else if (fault.code == GX_FAULT_TABLE_WRITE) begin
           fault_write_count++;
+          fault_write_info.push_back(fault.info);
         end else begin
           check(0, "unexpected fault code");
         end
@@ -854,6 +868,7 @@ module gx_remap_tb #(
       if (fatal_set) begin
         fatal_count++;
       end
+      fault_lost_count += $countones(fault_lost);
     end else begin
       check(
           dreq_ready == '0 && mop_ready == '0 && creq_valid == '0 && xq_valid == '0
@@ -951,6 +966,8 @@ module gx_remap_tb #(
           if (memory_pending[index].chan == chan && !(!memory_pending[index].write
               && hold_read.exists(
                   memory_pending[index].tline
+              )) && !(memory_pending[index].write && hold_write.exists(
+                  memory_pending[index].tline
               )) && (memory_pending[index].due <= cycle ||
                      (memory_pending[index].write && release_write.exists(
                   memory_pending[index].tline
@@ -973,7 +990,13 @@ module gx_remap_tb #(
           response.status = GX_CRES_OKAY;
           if (request.write) begin
             response.kind = GX_CLS_TABLE_WRITE;
-            if (write_error_armed.exists(request.tline) && write_error_armed[request.tline]) begin
+            if (init_error_armed.exists(request.tline)) begin
+              init_error_armed.delete(request.tline);
+              init_errors_fired++;
+              response.status = GX_CRES_ERROR;
+            end else if (write_error_armed.exists(
+                    request.tline
+                ) && write_error_armed[request.tline]) begin
               write_error_armed[request.tline] = 0;
               write_errors_fired++;
               locked_line[request.tline] = 1;
@@ -1340,6 +1363,9 @@ module gx_remap_tb #(
     init_start <= 1'b1;
     @(posedge clk);
     init_start <= 1'b0;
+
+    // Let the done flag of an earlier init clear
+    @(posedge clk);
     waited = 0;
     while (!init_done && waited < 200000) begin
       @(posedge clk);
@@ -1594,7 +1620,7 @@ module gx_remap_tb #(
       end
     end else begin
       int occupancy;
-      occupancy = $countones(dut.queue_valid);
+      occupancy  = $countones(dut.queue_valid);
       queue_peak = (occupancy > queue_peak) ? occupancy : queue_peak;
       cover_queue_full += int'(dut.grant_hold.no_room && dut.u_queue.host_request != '0);
       bubble_count += int'(dut.grant_hold.bubble);
@@ -1732,6 +1758,8 @@ module gx_remap_tb #(
              LARGE ? "large" : "stress", BANK, bank_lines.size() + sweep_lines.size());
 
     apply_reset();
+    table_init();
+    test_init_write_faults();
     table_init();
     test_first_cycle_after_reset();
     test_hit_latency();

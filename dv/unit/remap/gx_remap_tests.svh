@@ -1317,3 +1317,101 @@ task automatic test_touches();
   $display("[%0d] touches: %0d so far, %0d from mirrored writes", cycle, touch_count,
            touch_pair_source + touch_pair_dest);
 endtask
+
+// Failed table-init writes on both channels at once
+// Each failed write is logged as a TABLE_WRITE fault with its AXI address, or
+// counted as lost when the walker's fault queues are full. The errors are held
+// back until every other init write has completed, so that both channels then
+// answer with an error in every cycle.
+task automatic test_init_write_faults();
+  localparam int PER_CHANNEL = 12;
+  int armed[$];
+  int counts[NN];
+  longint unsigned expected[longint unsigned];
+  bit seen[longint unsigned];
+  int faults_before;
+  int lost_before;
+  int fired_before;
+  int fatal_before;
+  int waited;
+  bit all_pending;
+  int logged;
+  int lost;
+
+  // Take the last lines of the bank on each channel
+  foreach (counts[chan]) counts[chan] = 0;
+  for (int tline = TLINES - 1; tline >= 0 && armed.size() < NN * PER_CHANNEL; tline--) begin
+    if (line_bank(tline) == BANK && counts[tline%NN] < PER_CHANNEL) begin
+      counts[tline%NN]++;
+      armed.push_back(tline);
+    end
+  end
+  foreach (armed[index]) begin
+    longint unsigned address;
+    address = longint'(TABLE_BASE) * 4096 + longint'(armed[index] / NN) * 64;
+    expected[address] = armed[index];
+    init_error_armed[armed[index]] = 1;
+    hold_write[armed[index]] = 1;
+  end
+  faults_before = fault_write_count;
+  lost_before   = fault_lost_count;
+  fired_before  = init_errors_fired;
+  fatal_before  = fatal_count;
+  fault_write_info.delete();
+  fault_hosts.delete();
+
+  // Start the init and wait until only the held writes are pending
+  memory.delete();
+  memory_writes.delete();
+  @(posedge clk);
+  init_start <= 1'b1;
+  @(posedge clk);
+  init_start <= 1'b0;
+  waited = 0;
+  all_pending = 0;
+  while (!all_pending && waited < 100000) begin
+    @(posedge clk);
+    waited++;
+    all_pending = (memory_pending.size() == armed.size());
+    foreach (memory_pending[index]) begin
+      if (!hold_write.exists(memory_pending[index].tline)) all_pending = 0;
+    end
+  end
+  check(
+      all_pending, $sformatf(
+      "only the %0d failing init writes pending (%0d pending)", armed.size(), memory_pending.size()
+      ));
+  @(negedge clk);
+  hold_write.delete();
+
+  waited = 0;
+  while (!init_done && waited < 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(init_done, "table init done after failed writes");
+  wait_cycles(20);
+
+  // Every failure is logged with its address or counted as lost
+  logged = fault_write_count - faults_before;
+  lost   = fault_lost_count - lost_before;
+  check(init_errors_fired - fired_before == armed.size(), $sformatf(
+        "%0d init writes failed", init_errors_fired - fired_before));
+  check(logged + lost == armed.size(), $sformatf(
+        "failed init writes: %0d logged and %0d lost, %0d expected", logged, lost, armed.size()));
+  check(lost > 0, "faults lost while both channels fail in every cycle");
+  check(fatal_count > fatal_before, "failed init write sets the fatal status");
+  foreach (fault_write_info[index]) begin
+    longint unsigned address;
+    address = longint'(fault_write_info[index]);
+    check(expected.exists(address) && !seen.exists(address), $sformatf(
+          "TABLE_WRITE fault of an init write carries its address (%0h)", address));
+    seen[address] = 1;
+  end
+  foreach (fault_hosts[index]) begin
+    check(fault_hosts[index] == 0, "TABLE_WRITE fault of an init write has host 0");
+  end
+  init_error_armed.delete();
+  $display("[%0d] init write faults: %0d failed, %0d logged, %0d lost", cycle, armed.size(),
+           logged, lost);
+endtask
