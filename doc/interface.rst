@@ -370,6 +370,10 @@ An AXI response with ``SLVERR`` or ``DECERR`` is an error.
        abort, and host traffic continues. Once every way of a remap cache set
        holds a locked line, a miss in that set is answered as a failed table
        read of its line
+   * - A table-init write
+     - A ``TABLE_WRITE`` fault is logged, and the fatal status and its
+       interrupt cause are set. Table-init still completes, and the content
+       of the line is undefined
    * - A free-list or deferred-free line
      - A ``LIST`` fault is logged, the fatal status and its interrupt cause are
        set, no new migration starts, running migrations finish or abort, and
@@ -759,8 +763,9 @@ Faults and interrupts
 ---------------------
 
 Every fault is logged in the fault log with its code, host, tag and a
-code-specific info field (see *Groix-MTC registers*). Faults that find the log
-full are counted in its overflow count.
+code-specific info field (see *Groix-MTC registers*). Faults that are lost on
+the way to the log, or find it full, are counted in its overflow count
+(``FAULT_LOST``).
 
 .. list-table:: Fault codes
    :header-rows: 1
@@ -796,7 +801,7 @@ full are counted in its overflow count.
      - AXI address
    * - 6
      - ``TABLE_WRITE``
-     - A table write-back gets an AXI error
+     - A table write-back or a table-init write gets an AXI error
      - AXI address
    * - 7
      - ``COPY``

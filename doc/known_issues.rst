@@ -158,13 +158,6 @@ data corruption or hang.
        ``formal/mutants/miter.sh`` gave no answer in 400 s, since a proof
        needs the sort order as an invariant. The row is waived, the second of
        the two waivers the mutant rules allow.
-   * - Faults of the table walker when both near channels fail at once
-     - Limitation
-     - The walker keeps two pending faults per near channel and drops further
-       ones. It takes errors on both near channels in nearly every cycle.
-   * - ``TABLE_WRITE`` fault of a table-init write
-     - Limitation
-     - It carries no address.
    * - Host weights at the channels
      - Failing test
      - ``gx_top_weights_large`` backlogs all eight hosts (weights 1, 1, 2, 2,

@@ -917,3 +917,10 @@ unit's buffer is full and is not being taken into the log in that cycle is
 lost and counted in ``FAULT_LOST``. The faults of one unit therefore enter the
 log in the order they were reported, and when the log is full the oldest
 faults are kept.
+
+The table walker of each bank reports one fault per cycle from small queues
+of its own: two faults for each near channel and two for misses that find
+every way of their set locked. It can receive a table fault on each near
+channel in every cycle, so when table accesses fail on both near channels for
+several cycles in a row, a fault that finds its queue full is lost and is
+counted in ``FAULT_LOST`` as well.

@@ -717,6 +717,12 @@ run requires that the queue never held more than two lines.
        that miss in the set must complete with errors and log ``TABLE_READ``
        faults.
 
+Before the other cases, one table-init fails the writes of the last 12 lines
+of the bank on each near channel. Their responses are held until every other
+init write has completed and are then given on both channels in every cycle.
+Every failure must be logged as a ``TABLE_WRITE`` fault with host 0 and the
+AXI address of its line, or reported as lost, and at least one must be lost.
+
 Cover points
 ------------
 
