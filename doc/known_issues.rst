@@ -53,24 +53,27 @@ data corruption or hang.
        about 70,000 cycles, about 1,100 cycles a page. No target binds this
        figure directly, but the Zipf target needs faster copies.
    * - Clock of the large build
-     - Limitation
-     - ``make synth`` meets the 2.5 ns clock at the slow corner with 32 ps to
-       spare by the synthesis estimate of the layout. The latest path runs
-       from a host's ingress queue to the page stage of its decoder. The
-       build missed by 293 ps while the bank arbitration drove the RAM address
-       and every macro RAM wrapper registered a delayed write, a kept write and
-       its output at the RAM's width, and by 219 ps while a channel searched
-       its 224 pool trackers for a copy's write response in the cycle of the
-       response. That run formed the deferred-free queue's line counts a
-       cycle ahead of its spill and fill decisions, a change that had removed
-       a 4 ps miss on an earlier build. The change kept ``epoch-prove`` from
-       finishing in 15 minutes where it had taken 3, so it was taken back, and
-       the build has not been synthesized since. Nothing is placed or routed,
-       hold is not timed, and ``make pnr`` is not built.
+     - Missed target
+     - ``make synth`` on the large build, run after the host port buffers
+       grew to a row per tag, misses the 2.5 ns clock at the slow corner by
+       116 ps by the synthesis estimate of the layout. The estimates of the
+       kept units name three paths: in ``gx_remap_store`` the line change from
+       the translation stage reaches the write-queue lines and the accessed-bit
+       flops of every way 147 ps late, because it arrives late in the cycle
+       and fans out to about 50 loads; in ``gx_chan`` the write-data request to
+       the host ports was 86 ps late; in ``gx_wb_buffer`` the flag that a
+       write-back entry is free was 51 ps late. The last two were then
+       registered (``gx_chan`` drives the write-data request from registers
+       of its own, and ``gx_wb_buffer`` forms its flag from the next cycle's
+       counts), but the large build has not been synthesized again since, and
+       the remap-store path is not mended. The previous run, before the host
+       port change, met the clock with 32 ps to spare. Hold is timed only in
+       the layout of the reduced build (``make pnr``).
    * - Size of the large build
      - Observation
-     - 2.53 million cells, 0.62 million registers and 642,000 um2, of which
-       280,000 um2 are 768 macros, by ``make synth``. By the rough count that
+     - 2.52 million cells, 0.60 million registers and 673,000 um2, of which
+       317,000 um2 are 904 macros, by ``make synth`` after the host port
+       buffers grew to a row per tag. By the rough count that
        synthesis prints while it runs, the reads of the per-host egress
        queues make almost half of the gates. The hot candidate tables and the
        accessed-bit arrays in flops are the other large parts.
