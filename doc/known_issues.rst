@@ -54,25 +54,26 @@ data corruption or hang.
        figure directly, but the Zipf target needs faster copies.
    * - Clock of the large build
      - Limitation
-     - ``make synth`` meets the 2.5 ns clock at the slow corner with 32 ps to
-       spare by the synthesis estimate of the layout. The latest path runs
-       from a host's ingress queue to the page stage of its decoder. The
-       build missed by 293 ps while the bank arbitration drove the RAM address
-       and every macro RAM wrapper registered a delayed write, a kept write and
-       its output at the RAM's width, and by 219 ps while a channel searched
-       its 224 pool trackers for a copy's write response in the cycle of the
-       response. That run formed the deferred-free queue's line counts a
-       cycle ahead of its spill and fill decisions, a change that had removed
-       a 4 ps miss on an earlier build. The change kept ``epoch-prove`` from
-       finishing in 15 minutes where it had taken 3, so it was taken back, and
-       the build has not been synthesized since. Nothing is placed or routed,
-       hold is not timed, and ``make pnr`` is not built.
+     - ``make synth`` meets the 2.5 ns clock at the slow corner with 58 ps to
+       spare by the synthesis estimate of the layout, where the build had
+       missed by 116 ps. The estimate's paths of the remap store alone still
+       miss by 157 ps, and that path is not fixed. It runs from the line
+       change (``change``) that the translation stage of the bank builds,
+       whose access bits and entry fields are selected by that stage's
+       decision, so it arrives at about 2,340 ps and then drives the write
+       queue and the access-bit RAM of every way, about 50 loads a bit. The
+       fix proposed is to register the change at the end of the translation
+       stage and extend the write queue's forwarding over that register. The
+       channel's write-data request to the host ports (86 ps and 56 ps short
+       before) and the write-back buffer's ``available`` (51 ps short) are no
+       longer among the latest paths of their units. Nothing is placed or
+       routed, and hold is not timed.
    * - Size of the large build
      - Observation
-     - 2.53 million cells, 0.62 million registers and 642,000 um2, of which
-       280,000 um2 are 768 macros, by ``make synth``. By the rough count that
-       synthesis prints while it runs, the reads of the per-host egress
-       queues make almost half of the gates. The hot candidate tables and the
+     - 2.67 million cells, 0.60 million registers and 687,000 um2, of which
+       317,000 um2 are 904 macros, by ``make synth``. By the rough count that
+       synthesis prints while it runs, the reads of the per-host egress queues
+       make almost half of the gates. The hot candidate tables and the
        accessed-bit arrays in flops are the other large parts.
    * - Gaps of the formal proofs
      - Limitation
