@@ -53,29 +53,27 @@ data corruption or hang.
        about 70,000 cycles, about 1,100 cycles a page. No target binds this
        figure directly, but the Zipf target needs faster copies.
    * - Clock of the large build
-     - Missed target
-     - ``make synth`` on the large build, run after the host port buffers
-       grew to a row per tag, misses the 2.5 ns clock at the slow corner by
-       116 ps by the synthesis estimate of the layout. The estimates of the
-       kept units name three paths: in ``gx_remap_store`` the line change from
-       the translation stage reaches the write-queue lines and the accessed-bit
-       flops of every way 147 ps late, because it arrives late in the cycle
-       and fans out to about 50 loads; in ``gx_chan`` the write-data request to
-       the host ports was 86 ps late; in ``gx_wb_buffer`` the flag that a
-       write-back entry is free was 51 ps late. The last two were then
-       registered (``gx_chan`` drives the write-data request from registers
-       of its own, and ``gx_wb_buffer`` forms its flag from the next cycle's
-       counts), but the large build has not been synthesized again since, and
-       the remap-store path is not mended. The previous run, before the host
-       port change, met the clock with 32 ps to spare. Hold is timed only in
-       the layout of the reduced build (``make pnr``).
+     - Limitation
+     - ``make synth`` meets the 2.5 ns clock at the slow corner with 58 ps to
+       spare by the synthesis estimate of the layout, where the build had
+       missed by 116 ps. The estimate's paths of the remap store alone still
+       miss by 157 ps, and that path is not fixed. It runs from the line
+       change (``change``) that the translation stage of the bank builds,
+       whose access bits and entry fields are selected by that stage's
+       decision, so it arrives at about 2,340 ps and then drives the write
+       queue and the access-bit RAM of every way, about 50 loads a bit. The
+       fix proposed is to register the change at the end of the translation
+       stage and extend the write queue's forwarding over that register. The
+       channel's write-data request to the host ports (86 ps and 56 ps short
+       before) and the write-back buffer's ``available`` (51 ps short) are no
+       longer among the latest paths of their units. The large build is not
+       placed or routed, and its hold is not timed.
    * - Size of the large build
      - Observation
-     - 2.52 million cells, 0.60 million registers and 673,000 um2, of which
-       317,000 um2 are 904 macros, by ``make synth`` after the host port
-       buffers grew to a row per tag. By the rough count that
-       synthesis prints while it runs, the reads of the per-host egress
-       queues make almost half of the gates. The hot candidate tables and the
+     - 2.67 million cells, 0.60 million registers and 687,000 um2, of which
+       317,000 um2 are 904 macros, by ``make synth``. By the rough count that
+       synthesis prints while it runs, the reads of the per-host egress queues
+       make almost half of the gates. The hot candidate tables and the
        accessed-bit arrays in flops are the other large parts.
    * - Gaps of the formal proofs
      - Limitation
