@@ -68,6 +68,18 @@ data corruption or hang.
        before) and the write-back buffer's ``available`` (51 ps short) are no
        longer among the latest paths of their units. The large build is not
        placed or routed, and its hold is not timed.
+   * - Hold of the layout build
+     - Missed target
+     - ``make pnr`` places and routes the layout build (521,203 cells and 474
+       macros) with every net routed and no DRC violation, and meets setup at
+       both corners (307 ps at WC and 1,001 ps at BC to spare) and hold at WC
+       (37 ps), but 89 endpoints miss hold at the BC corner by up to 14 ps,
+       because routing used up the margin that hold repair left after the
+       clock tree. The flow now repairs hold with 50 ps in hand
+       (``syn/config.mk``), and that second run had not finished when this
+       was written. The layout build keeps the free-list host port, so the
+       host port with a row per tag of the large and small builds is timed
+       only by ``make synth``.
    * - Size of the large build
      - Observation
      - 2.67 million cells, 0.60 million registers and 687,000 um2, of which
