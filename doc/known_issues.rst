@@ -14,9 +14,10 @@ data corruption or hang.
    * - Victim latency under an aggressor
      - Missed target, failing test
      - On the integrated design ``gx_top_isolation_large`` (20,000 cycles)
-       puts every victim's mean read latency 17.1 to 21.5% above its run
+       puts the victims' mean read latency 13.3 to 22.4% above their runs
        without the aggressor, against at most 15%, while every victim gets
-       95.1 to 96.7% of its demand. The wait from request to bank grant rose
+       95.4 to 96.2% of its demand (17.1 to 21.5% and 95.1 to 96.7% before the
+       two completion ports of the channels). The wait from request to bank grant rose
        from about 8 to 28 to 32 cycles, so the remap banks are the bottleneck:
        every fill of the aggressor now also costs its bank a write bubble, and
        a fill waits while another fill of its set is in the pipeline. With the
@@ -217,6 +218,32 @@ data corruption or hang.
        ``gx_top_tags_large`` and ``gx_top_tags_small`` stay in
        ``dv/tests.list`` marked as known issues, and the cover point
        ``host.all_tags_outstanding`` is still not hit.
+   * - A promoted page promoted again
+     - Failing test
+     - ``gx_top_tiering_large`` (its fixed seed) promotes only 63 of 64
+       candidates within the epoch of its exact-count phase. The policy
+       engine asks again for host 7's page 563 12 cycles after its promotion
+       committed, gets ``IN_PLACE`` back, and never asks for page 24 of host
+       7. The flight table drops a page at its done report, while the hot
+       table forgets it a few cycles later, so a candidate read in that window
+       can pass the flight compare and be promoted twice. The test passes
+       with the channel timing before the completion ports and the reordering
+       in the sub-queues, and the race was not seen there in three seeds. The
+       policy engine and the hot-page tracker were not changed. The test stays
+       in ``dv/tests.list`` marked as a known issue.
+   * - A sample dropped after a hazard wait
+     - Failing test
+     - ``gx_top_tiering_small`` (its fixed seed) reports one dropped sample in
+       its first counts, where it expects none because its hosts space their
+       far accesses 4 cycles apart. A read of host 0 meets an outstanding write
+       of its line and waits a far round trip for its response, host 0's
+       sub-queue fills, and the requests held behind it are translated back to
+       back. The last of them reaches the far sketch in the same cycle as a
+       translation of host 1 in another bank, and *Hot-page tracker* drops one
+       of them. The spacing at the hosts therefore does not keep the
+       translations of a far channel apart. The test passed with the channel
+       timing before this branch's changes, and passes with another seed. It
+       stays in ``dv/tests.list`` marked as a known issue.
    * - Copy rate against the class share
      - Missed target, failing test
      - By *Migration* a far channel copies min(s / 4096, T / R) lines per
@@ -224,10 +251,10 @@ data corruption or hang.
        ``HOST_TRACKER_MIN`` reserves, and R the far round trip. The share is
        the smaller term in these tests, so a page should take 512 cycles at
        share 512 and 128 at 2048. ``copy_rate_large`` measures 514.6 cycles a
-       page at 512 and 167.9 at 2048. ``gx_top_slots16_large``, counting while
-       eight commands are in flight, measured 522 to 535 cycles a page at 512
-       and 175 to 178 at 2048 on the far channels, and ``gx_top_slots16_small``
-       516 and 141 on its one far channel. Each test asserts the share's
+       page at 512 and 167.9 at 2048. ``gx_top_slots16_large`` measures 522 to
+       539 cycles a page at 512 and 174 to 178 at 2048 on the far channels,
+       and ``gx_top_slots16_small`` 515 to 516 and 140 to 141 on its one far
+       channel. Each test asserts the share's
        figure to within one read, so all three fail by 1 to 5% at 512 and by
        10 to 39% at 2048, and stay in ``dv/tests.list`` marked as known
        issues. At 2048 a probe of ``copy_rate_large`` over 5,000 cycles found
