@@ -701,7 +701,8 @@ Charges
    one of its pages (the read on the source channel and the write on the
    destination channel). A bank operation that writes a table line (a fill,
    install, commit, abort or relock) also costs the bank a write cycle, so it
-   is charged as two grants. A copy transfer and a table read are charged in
+   is charged as two grants. A fill that also translates the host request
+   waiting at the head of its miss is charged as three. A copy transfer and a table read are charged in
    the channel where they issue, in the direction of the transfer, and the
    cycle they take stays offered, so the charge takes the place of a grant of
    the host. A head that is granted and then cancelled on a hazard or for

@@ -227,17 +227,28 @@ The tag and entry arrays of each way sit on single-port SRAM macros, which have
 no write mask, so the translation stage never writes part of a line. Every
 change that it makes to a line other than to its accessed bits (fill, install,
 commit, abort, lock and relock) is formed as the whole new line and its tag,
-and enters a write queue of four lines per bank. A queued write takes the RAM
-port in a cycle in which no operation reads it. The bank arbiter grants nothing
-in a cycle in which the write queue holds a line, so the RAM port is free for
-the head of the queue in the next cycle. Such a cycle is a write bubble. The
-line that the RAM writes in a cycle no longer counts for that cycle's bubble,
-so each queued line costs one bubble and not two. An operation that can write a
-line is granted only while the queue has room for it and for every such
-operation ahead of it in the pipeline, so the translation stage never waits for
-the queue. A line joins the queue at most once per cycle and every cycle after
-a bubble writes one, so the queue never holds more than two lines and the room
-rule only holds back an operation with three or more line writers ahead of it.
+and enters a write queue of four lines per bank. The RAMs write the head of the
+queue in every cycle in which no operation reads them, that is, in the cycle
+after one in which the arbiter granted nothing. A line can therefore wait in
+the queue while any number of operations pass it.
+
+The arbiter leaves a cycle empty for the queue (a write bubble) only when the
+queue holds a line that the RAMs do not write in that cycle and one of these
+holds:
+
+- no host within its rate has a request, so the bubble takes a cycle that the
+  upper tier does not want;
+- an operation that can write a line is waiting and the queue lacks room for
+  it.
+
+In any other cycle the arbiter grants as usual and the queued lines wait. The
+line that the RAMs write in a cycle no longer counts for that cycle, so each
+queued line costs at most one bubble. An operation that can write a line is
+granted only while the queue, less the line written in that cycle, has room for
+it and for every such operation ahead of it in the pipeline, so the translation
+stage never waits for the queue. While there is no room, a host whose next
+operation writes a line is left out of the arbitration, so the other hosts are
+still granted, and the bubbles that the waiting writer forces drain the queue.
 The bubble is charged, in the bank's rate counters, to the host that the
 operation is charged to, when the operation is granted.
 
@@ -245,9 +256,9 @@ An operation in cycle 6 compares its set with every line in the write queue
 and with the line that the translation stage writes in the same cycle, and in
 cycle 7 only with the translation stage's line of that cycle.
 The newest matching line replaces the way read from the RAM, so an operation
-always sees every change made before it reached the translation stage. Two
-changes to one way of one set can be queued at once, and forwarding takes the
-newer. The line taken in cycle 6 is carried to cycle 7 in the pipeline
+always sees every change made before it reached the translation stage. Up to
+four changes to one way of one set can be queued at once, and forwarding takes
+the newest. The line taken in cycle 6 is carried to cycle 7 in the pipeline
 register, because the head that the RAM writes while the operation is in
 cycle 6 has left the queue by cycle 7, after the operation read the old line.
 
@@ -276,6 +287,23 @@ has an open MSHR parks on it even on a hit. The model also lets fills of one
 set run back to back, with the way that a fill takes at the translation stage
 counted as pinned for the fill behind it. The RTL keeps such fills apart
 instead, which is one of the cases the model checks.
+
+A fill also translates the host read or write at the head of its MSHR, which is
+the oldest request waiting on the line. The fill carries that request from the
+miss buffer through the pipeline, and the translation stage takes the request's
+entry from the installed line, sets its accessed bit in that line where it
+would on a hit, and sends the request to its channel in the cycle of the
+install. The request returns its miss-buffer entry there, and the rest of the
+MSHR's list replays as before. When the request was the only one waiting, the
+MSHR is freed with the fill and the way is not pinned. A later request to the
+line either joins the MSHR and replays after it or, once the MSHR is freed,
+finds the installed line by forwarding, so the requests of a line keep their
+order. A fill whose table read
+failed, whose set is locked or that finds no victim translates nothing, and a
+migration operation or visit at the head of the list replays as before. A fill
+that translates a request is charged as three grants (the fill, its write cycle
+and the request), so a miss of a host costs two arbitrated operations where it
+cost three, while its charge is unchanged.
 
 Each host has eight miss-buffer entries in each bank. At most two
 migration operations or scanner visits that can miss are in a bank at once, and

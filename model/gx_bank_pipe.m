@@ -120,7 +120,6 @@ var
   accessed: array [way_t] of boolean;
   queue_count: queue_t;
   queue: array [0..QUEUE-1] of queued_t;
-  write_slot: boolean;
   read_stage: op_t;
   compare_stage: view_stage_t;
   select_stage: view_stage_t;
@@ -201,18 +200,17 @@ begin
   return n;
 end;
 
--- The line that the RAM port writes in this cycle leaves the queue with it,
--- so one queued line costs one bubble and not two.
-function bubble(): boolean;
+-- The RAM port writes the queue head in every cycle in which no op reads it
+function head_written(): boolean;
 begin
-  return write_slot ? queue_count > 1 : queue_count > 0;
+  return !read_stage.valid & queue_count > 0;
 end;
 
--- Grant a line writer only while the queue has room for it and for every
--- writer ahead of it
+-- Grant a line writer only while the queue, less the line written in this
+-- cycle, has room for it and for every writer ahead of it
 function room(): boolean;
 begin
-  return queue_count + writers_in_flight() + 1 <= QUEUE;
+  return queue_count - (head_written() ? 1 : 0) + writers_in_flight() + 1 <= QUEUE;
 end;
 
 procedure clear_op(var op: op_t);
@@ -426,6 +424,27 @@ begin
     writes.access_value := table[x].access;
     undefine mshr[m].current;
     mshr[m].state := MSHR_REPLAY;
+
+    -- Translate the lookup at the head of the MSHR on the installed line.
+    -- With nothing else parked the MSHR closes and the way is not pinned.
+    if mshr[m].count > 0 & mshr[m].parked[0].kind = OP_LOOKUP then
+      d := table[x];
+      apply(mshr[m].parked[0], d, changed);
+      if changed then
+        change_line(x, v, d);
+        writes.word.entry := d.entry;
+        writes.access_value := d.access;
+      end;
+      requester_busy := false;
+      for i := 0 to PARKED - 2 do
+        mshr[m].parked[i] := mshr[m].parked[i + 1];
+      end;
+      mshr[m].count := mshr[m].count - 1;
+      undefine mshr[m].parked[mshr[m].count];
+      if mshr[m].count = 0 then
+        free_mshr(m);
+      end;
+    end;
     return;
   end;
 
@@ -531,13 +550,12 @@ var
   valid: array [way_t] of boolean;
   view: views_t;
   ram_write: boolean;
-  next_slot: boolean;
 begin
-  -- Sample the flops and the bubble before the edge
+  -- Sample the flops and the port before the edge
   for w: way_t do
     valid[w] := cache[w].valid;
   end;
-  next_slot := bubble();
+  ram_write := head_written();
 
   -- Run the translation stage
   undefine writes;
@@ -547,13 +565,9 @@ begin
     translate(writes);
   end;
 
-  -- Use the RAM port for the queue head only after a bubble
-  ram_write := write_slot;
+  -- The port writes the queue head only in a cycle without a read
   if ram_write & read_stage.valid then
     error "tag and entry RAM read and written in one cycle";
-  end;
-  if ram_write & queue_count = 0 then
-    error "write bubble with an empty write queue";
   end;
 
   -- Select the way, and take the victim of a fill
@@ -630,7 +644,6 @@ begin
     accessed[writes.access_way] := writes.access_value;
   end;
 
-  write_slot := next_slot;
   read_stage := incoming;
 end;
 
@@ -648,7 +661,6 @@ begin
   end;
   undefine queue;
   queue_count := 0;
-  write_slot := false;
   clear_op(read_stage);
   undefine compare_stage;
   compare_stage.op.valid := false;
@@ -672,7 +684,9 @@ begin
   undefine engine_line;
 end;
 
--- Grant one source per cycle, or nothing in a write bubble
+-- Grant one source per cycle, or nothing. A cycle without a grant can be a
+-- write bubble or a cycle that no source takes, so the queued lines may wait
+-- behind any number of lookups.
 
 -- A fill picks its victim in way select. The way that a fill in the
 -- translation stage takes in the same cycle counts as pinned.
@@ -697,7 +711,7 @@ ruleset v: way_t do
   -- Host lookups and scanner clears share one source
   ruleset x: line_t; scan: boolean do
     rule "cycle granting a lookup or scan"
-      victim_allowed(v) & !bubble() & !requester_busy
+      victim_allowed(v) & !requester_busy
     ==>
     var
       op: op_t;
@@ -714,7 +728,7 @@ ruleset v: way_t do
 
   ruleset x: line_t do
     rule "cycle granting an install"
-      victim_allowed(v) & !bubble() & room() & engine = ENGINE_IDLE
+      victim_allowed(v) & room() & engine = ENGINE_IDLE
     ==>
     var
       op: op_t;
@@ -732,7 +746,7 @@ ruleset v: way_t do
 
   ruleset commit: boolean do
     rule "cycle granting a commit or abort"
-      victim_allowed(v) & !bubble() & room() & engine = ENGINE_MIGRATING &
+      victim_allowed(v) & room() & engine = ENGINE_MIGRATING &
       (commit | ABORTS)
     ==>
     var
@@ -751,7 +765,7 @@ ruleset v: way_t do
   ruleset m: mshr_t do
     -- Grant a fill only while the buffer has room for every fill's victim
     rule "cycle granting a fill"
-      victim_allowed(v) & !bubble() & room() & mshr[m].state = MSHR_DATA &
+      victim_allowed(v) & room() & mshr[m].state = MSHR_DATA &
       buffer_count + fills_in_flight() < BUFFERS
     ==>
     var
@@ -768,7 +782,7 @@ ruleset v: way_t do
     end;
 
     rule "cycle granting a replay"
-      victim_allowed(v) & !bubble() & mshr[m].state = MSHR_REPLAY &
+      victim_allowed(v) & mshr[m].state = MSHR_REPLAY &
       mshr[m].count > 0 &
       (!is_writer(mshr[m].parked[0]) | room())
     ==>
@@ -860,9 +874,6 @@ invariant "RAM and write queue hold the cached set"
     !cache[w].valid | holds_cached(w)
   endforall;
 
-invariant "write queue holds at most two lines"
-  queue_count <= 2;
-
 invariant "one write-back of a table line in flight"
   forall i: 0..BUFFERS-1 do forall j: 0..BUFFERS-1 do
     i = j | i >= buffer_count | j >= buffer_count |
@@ -890,10 +901,7 @@ cover "queued line forwarded in tag compare"
   compare_stage.op.valid & queue_count > 0;
 
 cover "queued line forwarded in way select"
-  select_stage.op.valid & queue_count > 0 & write_slot;
-
-cover "two queued writes to one way"
-  queue_count = 2 & queue[0].way = queue[1].way;
+  select_stage.op.valid & queue_count > 0 & !read_stage.valid;
 
 cover "fills of one set in adjacent cycles"
   is_fill(translate_stage.op) & is_fill(select_stage.op);
@@ -904,7 +912,7 @@ cover "commit and fill of one set in adjacent cycles"
    translate_stage.op.kind = OP_FILL & select_stage.op.kind = OP_COMMIT);
 
 cover "queued line waits for a read to leave the port"
-  queue_count > 0 & !write_slot & read_stage.valid;
+  queue_count > 0 & read_stage.valid;
 
 cover "table read served from the write-back buffer"
   exists m: mshr_t do
@@ -913,6 +921,14 @@ cover "table read served from the write-back buffer"
 
 cover "newer write-back of a line waits in the buffer"
   buffer_count = 2 & buffer[0].line = buffer[1].line;
+
+cover "fill translates its lookup and closes its MSHR"
+  is_fill(translate_stage.op) & mshr[translate_stage.op.mshr].count = 1 &
+  mshr[translate_stage.op.mshr].parked[0].kind = OP_LOOKUP;
+
+cover "fill translates its lookup ahead of another parked op"
+  is_fill(translate_stage.op) & mshr[translate_stage.op.mshr].count = 2 &
+  mshr[translate_stage.op.mshr].parked[0].kind = OP_LOOKUP;
 
 cover "ops parked behind an MSHR after its fill"
   exists m: mshr_t do mshr[m].state = MSHR_REPLAY & mshr[m].count = 2 endexists;
