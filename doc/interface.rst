@@ -682,7 +682,9 @@ Guaranteed rate
    the host arbiter of each channel, per direction) keeps a rate counter per
    host. Let q(h) be the quantum of host h, its ``HOST_WEIGHT`` or 1 where
    that is 0, W the sum of the quanta of all host ports of the build, and B
-   the ``RATE_BURST`` register (default 16, and 0 acts as 1). In every cycle
+   the ``RATE_BURST`` register (default 16, and 0 acts as 1). At the bank
+   arbiters a value below 2 acts as 2, so that three grants charged at once
+   to a counter at W stay within its floor. In every cycle
    offered to hosts, host h's counter gains q(h). A cycle is offered unless
    it is taken by class traffic or a scanner visit that is charged to no
    host. Each grant charged to h takes W away, and the counter stays within
@@ -701,8 +703,11 @@ Charges
    one of its pages (the read on the source channel and the write on the
    destination channel). A bank operation that writes a table line (a fill,
    install, commit, abort or relock) also costs the bank a write cycle, so it
-   is charged as two grants. A fill that also translates the host request
-   waiting at the head of its miss is charged as three. A copy transfer and a table read are charged in
+   is charged as two grants. A fill that carries the host read or write
+   waiting at the head of its miss, after a table read that succeeded, is
+   charged as three at its grant, and one of the three is returned when the
+   fill then installs nothing, because no way of its set can take the line or
+   every way is locked. A copy transfer and a table read are charged in
    the channel where they issue, in the direction of the transfer, and the
    cycle they take stays offered, so the charge takes the place of a grant of
    the host. A head that is granted and then cancelled on a hazard or for

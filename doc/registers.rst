@@ -601,8 +601,9 @@ Base registers hold a channel page number, which is channel address bits 43:12.
      - 5:0
      - B of *Channel sharing* in the interface specification. Each rate
        counter stays within -B W and +B W, where W is the sum of the host
-       quanta. 0 acts as 1. A larger value lets a host that was idle take a
-       longer burst, and lengthens the grant bound T(h).
+       quanta. 0 acts as 1, and at the bank arbiters a value below 2 acts as
+       2. A larger value lets a host that was idle take a longer burst, and
+       lengthens the grant bound T(h).
    * - ``RATE_WINDOW.CYCLES``
      - 9:0
      - A host stays within its rate at an arbiter for this many cycles after
