@@ -47,6 +47,9 @@ module gx_bank_queue
     // Grants held back for the remap write queue
     input gx_grant_hold_t grant_hold,
 
+    // A fill charged for its request that installed nothing
+    input logic [CFG.hosts-1:0] fill_refund,
+
     // Granted operation
     output logic grant_valid,
     output gx_rop_t grant_op
@@ -104,15 +107,29 @@ module gx_bank_queue
 
   logic [HOSTS-1:0] new_ready;
   logic [HOSTS-1:0] host_request;
+  logic [HOSTS-1:0] held;
+  logic [HOSTS-1:0] spare_request;
+  logic [HOSTS-1:0] spare_upper;
+  logic [HOSTS-1:0] spare_tiered;
   logic [HOSTS-1:0] tier_request;
+  logic [GX_RATE_BURST_W-1:0] bank_burst;
   logic [HOSTS-1:0] host_empty;
   logic [HOSTS-1:0][1:0] rate_charge;
   logic [HOSTS-1:0] in_rate;
+  logic [HOSTS-1:0] weighted_grant;
+  logic [HOST_INDEX_W-1:0] weighted_host;
+  logic weighted_valid;
+  logic weighted_ok;
+  logic [HOSTS-1:0] spare_grant;
+  logic [HOST_INDEX_W-1:0] spare_host;
+  logic spare_valid;
   logic [HOSTS-1:0] host_grant;
   logic [HOST_INDEX_W-1:0] granted_host;
   logic host_grant_valid;
   logic [HOSTS-1:0][GX_WEIGHT_W-1:0] weight;
   logic grant_relock;
+  logic writer_held;
+  logic bubble;
   logic grant_visit;
   logic grant_mop;
   logic grant_host;
@@ -277,7 +294,8 @@ module gx_bank_queue
 
   // New host requests with their credits
   // A migration operation entering its queue in the same cycle has taken a
-  // credit first, so a request needs one more.
+  // credit first, so a request needs one more. A host whose next operation
+  // writes a line is held while the write queue lacks room for it.
   always_comb begin
     logic [2:0] xq_need;
     logic [1:0] miss_need;
@@ -294,14 +312,17 @@ module gx_bank_queue
       new_ready[host] = fifo_valid[host] && 32'(xq_avail[host]) >= 32'(xq_need)
           && 32'(miss_avail[host]) >= 32'(miss_need);
       host_request[host] = internal_valid[host] || new_ready[host];
+      held[host] = internal_valid[host] && rop_writes_line(internal_op[host].kind) &&
+          grant_hold.no_room;
       weight[host] = regs.host[host].weight;
     end
   end
 
   // Charge every grant to its host
   // An operation that writes a line costs the bank a write bubble as well, so
-  // it counts as two grants. Scanner visits are charged to no host and take
-  // their cycle from all of them.
+  // it counts as two grants, and a fill that carries its request three.
+  // Scanner visits are charged to no host and take their cycle from all of
+  // them.
   always_comb begin
     for (int host = 0; host < HOSTS; host++) begin
       host_empty[host]  = !fifo_valid[host] && !internal_valid[host];
@@ -313,10 +334,19 @@ module gx_bank_queue
         rate_charge[host] = (mop_head.kind == GX_MOP_TOKEN) ? 2'd1 : 2'd2;
       end
       if (grant_host && granted_host == HOST_INDEX_W'(host)) begin
-        rate_charge[host] = (grant_op.kind == GX_ROP_FILL) ? 2'd2 : 2'd1;
+        if (grant_op.kind == GX_ROP_FILL) begin
+          rate_charge[host] = grant_op.with_request ? 2'd3 : 2'd2;
+        end else begin
+          rate_charge[host] = 2'd1;
+        end
       end
     end
   end
+
+  // Keep a burst of at least 2, so that three grants charged at once to a
+  // counter at the weight sum stay within its floor
+  assign bank_burst = (regs.rate_burst < GX_RATE_BURST_W'(2)) ? GX_RATE_BURST_W'(2) :
+      regs.rate_burst;
 
   gx_rate_tier #(
       .HOSTS(HOSTS),
@@ -328,11 +358,11 @@ module gx_bank_queue
       .clk(clk),
       .rst_n(rst_n),
       .weight(weight),
-      .burst(regs.rate_burst),
+      .burst(bank_burst),
       .window(regs.rate_window),
       .offered(!grant_visit),
       .charge(rate_charge),
-      .refund('0),
+      .refund(fill_refund),
       .empty(host_empty),
       .request(host_request),
       .in_rate(in_rate),
@@ -350,23 +380,60 @@ module gx_bank_queue
       .rst_n(rst_n),
       .request(tier_request),
       .weight(weight),
-      .advance(grant_host),
-      .grant(host_grant),
-      .grant_index(granted_host),
-      .grant_valid(host_grant_valid)
+      .advance(grant_host && weighted_ok),
+      .grant(weighted_grant),
+      .grant_index(weighted_host),
+      .grant_valid(weighted_valid)
   );
 
+  // Grant another host in place of a held one
+  // The weighted round robin keeps its pointer and turn, so the held host
+  // loses none of its turn, and the others take the cycle in plain rotation.
+  always_comb begin
+    spare_request = host_request & ~held;
+    spare_upper   = spare_request & in_rate;
+    spare_tiered  = (spare_upper != '0) ? spare_upper : spare_request;
+  end
+
+  gx_rr_arb #(
+      .N(HOSTS)
+  ) u_spare_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(spare_tiered),
+      .advance(grant_host && !weighted_ok),
+      .grant(spare_grant),
+      .grant_index(spare_host),
+      .grant_valid(spare_valid)
+  );
+
+  assign weighted_ok = weighted_valid && !held[weighted_host];
+  assign host_grant = weighted_ok ? weighted_grant : spare_grant;
+  assign granted_host = weighted_ok ? weighted_host : spare_host;
+  assign host_grant_valid = weighted_ok || spare_valid;
+
+  // Leave a cycle empty for the write queue
+  // A queued line waits while a host within its rate has a request. It takes
+  // a cycle that only hosts outside their rate want, or one as soon as a line
+  // writer is held back for room.
+  always_comb begin
+    writer_held = relock_valid || (mop_head_valid && rop_writes_line(mop_op.kind));
+    for (int host = 0; host < HOSTS; host++) begin
+      writer_held |= internal_valid[host] && rop_writes_line(internal_op[host].kind);
+    end
+    writer_held &= grant_hold.no_room;
+  end
+
+  assign bubble = grant_hold.waiting && (writer_held || (host_request & in_rate) == '0);
+
   // Relocks first, then a visit or a migration operation within their share
-  assign grant_relock = relock_valid && !grant_hold.bubble && !grant_hold.no_room;
-  assign grant_visit = !grant_hold.bubble && !grant_relock && visit_eligible
+  assign grant_relock = relock_valid && !bubble && !grant_hold.no_room;
+  assign grant_visit = !bubble && !grant_relock && visit_eligible
       && (mop_gap == '0 || !host_grant_valid);
-  assign grant_mop = !grant_hold.bubble && !(grant_hold.no_room && rop_writes_line(
+  assign grant_mop = !bubble && !(grant_hold.no_room && rop_writes_line(
       mop_op.kind
   )) && !grant_relock && !grant_visit && mop_head_valid && (mop_gap == '0 || !host_grant_valid);
-  assign grant_host = !grant_hold.bubble && !(grant_hold.no_room && internal_valid[granted_host]
-      && rop_writes_line(
-      internal_op[granted_host].kind
-  )) && !grant_relock && !grant_visit && !grant_mop && host_grant_valid;
+  assign grant_host = !bubble && !grant_relock && !grant_visit && !grant_mop && host_grant_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -457,6 +524,9 @@ module gx_bank_queue
   end
 
 `ifndef SYNTHESIS
+  a_bubble_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) bubble |-> !grant_valid);
+
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {grant_relock, grant_visit, grant_mop, grant_host}
@@ -499,7 +569,13 @@ module gx_bank_queue
 
   a_tier_served_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    grant_host && (host_request & in_rate) != '0 |-> in_rate[granted_host]);
+    grant_host && (host_request & ~held & in_rate) != '0 |-> in_rate[granted_host]);
+
+  a_held_not_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_host |-> !held[granted_host]);
+
+  a_refund_after_charge :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_refund != '0 |-> $onehot(fill_refund));
 
   a_internal_granted_alone :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -41,6 +41,7 @@ module gx_mshr
     output logic [CFG.mshrs-1:0][GX_TLINE_W-1:0] mshr_tline,
     output logic [CFG.mshrs-1:0][GX_HOST_W-1:0] mshr_owner,
     output logic [CFG.mshrs-1:0] mshr_last,
+    output logic [CFG.mshrs-1:0] mshr_alone,
     output logic alloc_valid,
     output logic [GX_MSHR_W-1:0] alloc_index,
     output logic [CFG.hosts-1:0] can_alloc_host,
@@ -122,6 +123,8 @@ module gx_mshr
   logic [HOSTS-1:0][MSHR_INDEX_W-1:0] fill_mshr;
   logic [HOSTS-1:0] park_valid;
   logic closing;
+  logic fill_closing;
+  logic close;
   logic [MSHR_INDEX_W-1:0] cmd_mshr;
   logic [ENTRY_INDEX_W-1:0] cmd_entry;
   logic [ENTRY_INDEX_W-1:0] grant_entry;
@@ -134,6 +137,9 @@ module gx_mshr
   assign grant_mshr = mshr_index(grant_op.mshr);
   assign hit_mshr = mshr_index(buffer_hit_mshr);
   assign closing = miss_cmd.replay_done && pending[cmd_mshr] == WAIT_W'(1);
+  assign fill_closing = miss_cmd.fill_done && miss_cmd.fill_request
+      && list_count[cmd_mshr] == WAIT_W'(1);
+  assign close = closing || fill_closing;
 
   // Free entries and allocation
   always_comb begin
@@ -165,7 +171,8 @@ module gx_mshr
       park_nonempty[host] = park_valid[host];
     end
     for (int index = 0; index < MSHRS; index++) begin
-      mshr_last[index] = (pending[index] == WAIT_W'(1));
+      mshr_last[index]  = (pending[index] == WAIT_W'(1));
+      mshr_alone[index] = (list_count[index] == WAIT_W'(1));
     end
   end
 
@@ -196,10 +203,19 @@ module gx_mshr
   end
 
   // Offer one operation per host: a replay, else a fill, else a parked retry
+  // A fill carries the host read or write at the head of its MSHR, which the
+  // translation stage translates on the installed line.
   always_comb begin
     gx_miss_payload_t fields;
+    // verilator lint_off UNUSEDSIGNAL
+    // A fill carries only the host request fields of its first operation.
+    gx_miss_payload_t first;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [ENTRY_INDEX_W-1:0] first_entry;
     gx_rop_t op;
     for (int host = 0; host < HOSTS; host++) begin
+      first_entry = list_head[fill_mshr[host]];
+      first = payload[host][first_entry];
       op = '0;
       op.host = GX_HOST_W'(host);
       if (replay_nonempty[host]) begin
@@ -231,6 +247,15 @@ module gx_mshr
         op.from_buffer = from_buffer[fill_mshr[host]];
         op.buffer = buffer_index[fill_mshr[host]];
         op.near_chan = near_chan[fill_mshr[host]];
+        if (!error[fill_mshr[host]] && rop_is_host(first.kind)) begin
+          op.with_request = 1'b1;
+          op.request_write = (first.kind == GX_ROP_WRITE);
+          op.entry[ENTRY_INDEX_W-1:0] = first_entry;
+          op.tag = first.tag;
+          op.wdb_index = first.wdb_index;
+          op.page = first.page;
+          op.line = first.line;
+        end
       end
       internal_op[host] = op;
       internal_valid[host] = replay_nonempty[host] || fill_valid[host]
@@ -295,8 +320,9 @@ module gx_mshr
         append = 1'b1;
       end
       if (miss_cmd.fill_done) begin
-        append = 1'b1;
-        list_first = list_head[cmd_mshr];
+        append = !fill_closing;
+        list_first = miss_cmd.fill_request ? next_entry[host][list_head[cmd_mshr]] :
+            list_head[cmd_mshr];
         list_last = list_tail[cmd_mshr];
       end
       for (int index = 0; index < HOSTS; index++) begin
@@ -426,7 +452,10 @@ module gx_mshr
       if (miss_cmd.fill_done) begin
         state[cmd_mshr]   <= GX_MSHR_REPLAY;
         error[cmd_mshr]   <= miss_cmd.fill_error;
-        pending[cmd_mshr] <= list_count[cmd_mshr];
+        pending[cmd_mshr] <= list_count[cmd_mshr] - WAIT_W'(miss_cmd.fill_request);
+        if (fill_closing) begin
+          mshr_valid[cmd_mshr] <= 1'b0;
+        end
       end
       if (miss_cmd.fill_bounce) begin
         state[cmd_mshr] <= GX_MSHR_READY;
@@ -439,12 +468,12 @@ module gx_mshr
       end
 
       // Count MSHRs in use
-      used_count <= used_count + USED_W'(miss_cmd.link && miss_cmd.alloc) - USED_W'(closing);
+      used_count <= used_count + USED_W'(miss_cmd.link && miss_cmd.alloc) - USED_W'(close);
       for (int host = 0; host < HOSTS; host++) begin
         host_count[host] <= host_count[host]
             + USED_W'(miss_cmd.link && miss_cmd.alloc && !miss_cmd.alloc_mop
                       && miss_cmd.host == GX_HOST_W'(host))
-            - USED_W'(closing && !mop_owned[cmd_mshr] && mshr_owner[cmd_mshr] == GX_HOST_W'(host));
+            - USED_W'(close && !mop_owned[cmd_mshr] && mshr_owner[cmd_mshr] == GX_HOST_W'(host));
       end
     end
   end
@@ -481,6 +510,10 @@ module gx_mshr
   a_fill_done_filling :
   assert property (@(posedge clk) disable iff (!rst_n)
     miss_cmd.fill_done || miss_cmd.fill_bounce |-> state[cmd_mshr] == GX_MSHR_FILLING);
+
+  a_fill_request_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    miss_cmd.fill_done && miss_cmd.fill_request |-> cmd_entry == list_head[cmd_mshr]);
 
   a_replay_open :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -89,6 +89,7 @@ module gx_remap_bank
   logic relock_valid;
   gx_rop_t relock_op;
   logic [HOSTS-1:0][1:0] xq_return;
+  logic [HOSTS-1:0] fill_refund;
   logic [HOSTS-1:0] miss_return;
   logic [HOSTS-1:0] error_return;
   logic mop_done;
@@ -150,6 +151,7 @@ module gx_remap_bank
   logic [MSHRS-1:0][GX_TLINE_W-1:0] mshr_tline;
   logic [MSHRS-1:0][GX_HOST_W-1:0] mshr_owner;
   logic [MSHRS-1:0] mshr_last;
+  logic [MSHRS-1:0] mshr_alone;
   logic alloc_valid;
   logic [GX_MSHR_W-1:0] alloc_index;
   logic [HOSTS-1:0] can_alloc_host;
@@ -211,6 +213,7 @@ module gx_remap_bank
       .relock_valid(relock_valid),
       .relock_op(relock_op),
       .grant_hold(grant_hold),
+      .fill_refund(fill_refund),
       .grant_valid(grant_valid),
       .grant_op(grant_op)
   );
@@ -317,6 +320,7 @@ module gx_remap_bank
       .fill_data(fill_data),
       .mshr_valid(mshr_valid),
       .mshr_last(mshr_last),
+      .mshr_alone(mshr_alone),
       .alloc_valid(alloc_valid),
       .alloc_index(alloc_index),
       .can_alloc_host(can_alloc_host),
@@ -346,6 +350,7 @@ module gx_remap_bank
       .at_quota(at_quota),
       .over_quota(over_quota),
       .xq_return(xq_return),
+      .fill_refund(fill_refund),
       .miss_return(miss_return),
       .error_return(error_return),
       .mop_done(mop_done),
@@ -389,6 +394,7 @@ module gx_remap_bank
       .mshr_tline(mshr_tline),
       .mshr_owner(mshr_owner),
       .mshr_last(mshr_last),
+      .mshr_alone(mshr_alone),
       .alloc_valid(alloc_valid),
       .alloc_index(alloc_index),
       .can_alloc_host(can_alloc_host),

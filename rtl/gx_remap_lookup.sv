@@ -248,10 +248,10 @@ module gx_remap_lookup
 
   assign address_set = tline_set(page_tline(address_op.page), SET_W);
 
-  // Hold the arbiter for the write queue
-  // A line that is written in this cycle no longer holds it, because the RAM
-  // port is free again in the next cycle. Room is counted for every operation
-  // that can write a line from its grant on, and a pop is not counted.
+  // Report queued lines and room to the arbiter
+  // A line that is written in this cycle no longer counts, because it has
+  // left the queue by the next cycle. Room is counted for every operation
+  // that can write a line from its grant on.
   always_comb begin
     writes_ahead = COUNT_W'(address_valid && rop_writes_line(address_op.kind)) +
         COUNT_W'(read_stage_valid && rop_writes_line(read_op.kind)) +
@@ -259,7 +259,7 @@ module gx_remap_lookup
         COUNT_W'(xlate_valid && rop_writes_line(xlate_op.kind));
     queued = COUNT_W'($countones(queue_valid));
     queue_pop = queue_valid[0] && !address_valid;
-    grant_hold.bubble = queued > COUNT_W'(queue_pop);
+    grant_hold.waiting = queued > COUNT_W'(queue_pop);
     grant_hold.no_room = 32'(queued) - 32'(queue_pop) + 32'(writes_ahead) + 1 > QUEUE_DEPTH;
   end
 
@@ -526,9 +526,6 @@ module gx_remap_lookup
 
   a_hold_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({address_valid, grant_hold}));
-
-  a_grant_held :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_hold.bubble |-> !grant_valid);
 
   a_grant_room :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid && rop_writes_line(

@@ -38,7 +38,9 @@ package gx_remap_pkg;
     GX_RSRC_PARK   = 2'd2
   } gx_rop_source_e;
 
-  // The table line of a fill, relock or visit travels in page[28:4].
+  // The table line of a fill, relock or visit travels in page[28:4]. A fill
+  // that also translates the host read or write at the head of its MSHR
+  // carries that request in the host fields and its whole page.
   typedef struct packed {
     gx_rop_kind_e kind;
     gx_rop_source_e source;
@@ -55,6 +57,8 @@ package gx_remap_pkg;
     logic from_buffer;
     logic [GX_NEAR_W-1:0] near_chan;
     logic [GX_WB_W-1:0] buffer;
+    logic with_request;
+    logic request_write;
   } gx_rop_t;
 
   // Fields of a waiting operation kept in the miss buffer
@@ -102,7 +106,7 @@ package gx_remap_pkg;
 
   // Grants held back for the write queue
   typedef struct packed {
-    logic bubble;
+    logic waiting;
     logic no_room;
   } gx_grant_hold_t;
 
@@ -121,6 +125,7 @@ package gx_remap_pkg;
     logic park_return;
     logic replay_done;
     logic fill_done;
+    logic fill_request;
     logic fill_error;
     logic fill_bounce;
   } gx_miss_cmd_t;

@@ -44,6 +44,7 @@ module gx_remap_xlate
     // Miss state
     input logic [CFG.mshrs-1:0] mshr_valid,
     input logic [CFG.mshrs-1:0] mshr_last,
+    input logic [CFG.mshrs-1:0] mshr_alone,
     input logic alloc_valid,
     input logic [GX_MSHR_W-1:0] alloc_index,
     input logic [CFG.hosts-1:0] can_alloc_host,
@@ -81,8 +82,10 @@ module gx_remap_xlate
     output logic [CFG.hosts-1:0] at_quota,
     output logic [CFG.hosts-1:0] over_quota,
 
-    // Credits back to the bank queue
+    // Credits back to the bank queue, and the grant returned by a fill that
+    // was charged for its request and installed nothing
     output logic [CFG.hosts-1:0][1:0] xq_return,
+    output logic [CFG.hosts-1:0] fill_refund,
     output logic [CFG.hosts-1:0] miss_return,
     output logic [CFG.hosts-1:0] error_return,
     output logic mop_done,
@@ -185,6 +188,10 @@ module gx_remap_xlate
   logic host_parked;
   logic can_alloc;
   logic last_replay;
+  logic fill_request;
+  logic host_execute;
+  logic op_write;
+  gx_entry_t op_entry;
 
   logic previous_alloc;
   logic [GX_MSHR_W-1:0] previous_alloc_index;
@@ -254,8 +261,13 @@ module gx_remap_xlate
   end
 
   assign host_parked = park_nonempty[host_index(xlate_op.host)];
-  assign can_alloc   = alloc_valid && (!host_op || can_alloc_host[host_index(xlate_op.host)]);
+  assign can_alloc = alloc_valid && (!host_op || can_alloc_host[host_index(xlate_op.host)]);
   assign last_replay = replay && mshr_last[mshr_index(xlate_op.mshr)] && !xlate_op.error;
+
+  // Take the entry of a request that a fill carries from the installed line
+  assign fill_request = (xlate_op.kind == GX_ROP_FILL) && xlate_op.with_request;
+  assign op_write = fill_request ? xlate_op.request_write : (xlate_op.kind == GX_ROP_WRITE);
+  assign op_entry = fill_request ? fill_data[entry_slot] : xlate_entry;
 
   // Decide what the operation does
   always_comb begin
@@ -309,21 +321,31 @@ module gx_remap_xlate
     end
   end
 
+  assign host_execute = (action == GX_ACT_EXECUTE && host_op)
+      || (action == GX_ACT_INSTALL && fill_request);
+
+  always_comb begin
+    for (int host = 0; host < HOSTS; host++) begin
+      fill_refund[host] = xlate_valid && fill_request && action != GX_ACT_INSTALL
+          && xlate_op.host == GX_HOST_W'(host);
+    end
+  end
+
   // Read the migration state of the page
   // A token translated in the previous cycle is not yet in the slot view, so
   // the registered event is bypassed.
   always_comb begin
     dest_tier = slot_view[slot_index(xlate_slot)].dst_tier;
     dest_frame = slot_view[slot_index(xlate_slot)].dst_frame;
-    in_slot = xlate_slot_hit && slot_view[slot_index(xlate_slot)].active && xlate_entry.migrating;
+    in_slot = xlate_slot_hit && slot_view[slot_index(xlate_slot)].active && op_entry.migrating;
     token_bypass = mev_valid && mev.kind == GX_MEV_TOKEN && mev.slot == xlate_slot
         && mev.line == xlate_op.line;
     line_copying = slot_view[slot_index(xlate_slot)].copying[xlate_op.line] || token_bypass;
     line_copied = slot_view[slot_index(xlate_slot)].copied[xlate_op.line];
-    pair = (xlate_op.kind == GX_ROP_WRITE) && in_slot && (line_copying || line_copied);
+    pair = op_write && in_slot && (line_copying || line_copied);
     held = pair && !line_copied;
-    source_place = frame_place(xlate_entry.tier, xlate_entry.frame, xlate_op.line, regs.near_base,
-                               regs.far_base);
+    source_place =
+        frame_place(op_entry.tier, op_entry.frame, xlate_op.line, regs.near_base, regs.far_base);
     dest_place = frame_place(dest_tier, dest_frame, xlate_op.line, regs.near_base, regs.far_base);
     token_place = frame_place(
       slot_view[slot_index(
@@ -408,26 +430,7 @@ module gx_remap_xlate
 
         case (xlate_op.kind)
           GX_ROP_READ, GX_ROP_WRITE: begin
-            // Translate and set the access bit of a near entry
-            request.kind = (xlate_op.kind == GX_ROP_WRITE) ? GX_XQ_WRITE : GX_XQ_READ;
-            request.caddr = source_place.caddr;
-            request.pair = pair;
-            request.held = held;
-            request.slot = pair ? xlate_slot : '0;
-            xq_valid_next[chan_index(source_place.chan)] = 1'b1;
-            xq_next[chan_index(source_place.chan)] = request;
-            if (pair) begin
-              request.caddr = dest_place.caddr;
-              request.dest = 1'b1;
-              xq_valid_next[chan_index(dest_place.chan)] = 1'b1;
-              xq_next[chan_index(dest_place.chan)] = request;
-            end
-            epoch_add_next = pair ? 2'd2 : 2'd1;
-            xq_return_next[host_index(xlate_op.host)] = (xlate_op.kind == GX_ROP_WRITE && !pair) ?
-                2'd1 : 2'd0;
-            mev_valid_next = held;
-            mev_next.kind = GX_MEV_HELD;
-            mev_next.slot = xlate_slot;
+            // Set the access bit of a near entry, and translate below
             change.touch = 1'b1;
             if (xlate_entry.tier == GX_TIER_NEAR && !xlate_entry.accessed) begin
               change.access_write = 1'b1;
@@ -532,11 +535,20 @@ module gx_remap_xlate
         change.install = 1'b1;
         change.touch   = 1'b1;
         if (xlate_op.kind == GX_ROP_FILL) begin
-          change.pin = 1'b1;
+          // A fill whose request was the only one waiting leaves nothing to
+          // replay, so its way is not pinned.
+          change.pin = !(fill_request && mshr_alone[mshr_index(xlate_op.mshr)]);
           change.locked = xlate_op.from_buffer && buffer_error[buffer_index(xlate_op.buffer)];
           change.dirty = change.locked;
           miss_cmd.fill_done = 1'b1;
+          miss_cmd.fill_request = fill_request;
+          miss_cmd.release_entry = fill_request;
+          miss_return_next[host_index(xlate_op.host)] = fill_request;
           buffer_release_valid = xlate_op.from_buffer;
+          if (fill_request && op_entry.tier == GX_TIER_NEAR && !op_entry.accessed) begin
+            change.data[entry_slot].accessed = 1'b1;
+            change.dirty = 1'b1;
+          end
         end else begin
           change.locked = 1'b1;
           change.dirty  = 1'b1;
@@ -571,6 +583,28 @@ module gx_remap_xlate
       end
     endcase
 
+    // Translate a host read or write, also one that a fill carries
+    if (host_execute) begin
+      request.kind = op_write ? GX_XQ_WRITE : GX_XQ_READ;
+      request.caddr = source_place.caddr;
+      request.pair = pair;
+      request.held = held;
+      request.slot = pair ? xlate_slot : '0;
+      xq_valid_next[chan_index(source_place.chan)] = 1'b1;
+      xq_next[chan_index(source_place.chan)] = request;
+      if (pair) begin
+        request.caddr = dest_place.caddr;
+        request.dest = 1'b1;
+        xq_valid_next[chan_index(dest_place.chan)] = 1'b1;
+        xq_next[chan_index(dest_place.chan)] = request;
+      end
+      epoch_add_next = pair ? 2'd2 : 2'd1;
+      xq_return_next[host_index(xlate_op.host)] = (op_write && !pair) ? 2'd1 : 2'd0;
+      mev_valid_next = held;
+      mev_next.kind = GX_MEV_HELD;
+      mev_next.slot = xlate_slot;
+    end
+
     // Pass the whole new line and its tag
     // The entry and tag RAMs have no write mask, and younger operations take
     // the line as it is.
@@ -596,9 +630,9 @@ module gx_remap_xlate
   // Far access of a host request
   // A mirrored write counts once, on its source frame when that is far.
   always_comb begin
-    touch_chan = (xlate_entry.tier == GX_TIER_FAR) ? source_place.chan : dest_place.chan;
-    touch_valid_next = action == GX_ACT_EXECUTE && host_op
-        && (xlate_entry.tier == GX_TIER_FAR || (pair && dest_tier == GX_TIER_FAR));
+    touch_chan = (op_entry.tier == GX_TIER_FAR) ? source_place.chan : dest_place.chan;
+    touch_valid_next = host_execute
+        && (op_entry.tier == GX_TIER_FAR || (pair && dest_tier == GX_TIER_FAR));
     touch_next.host = xlate_op.host;
     touch_next.page = xlate_op.page;
     touch_next.far_chan = touch_chan - GX_CHAN_W'(NN);
