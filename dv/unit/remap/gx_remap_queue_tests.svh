@@ -4,7 +4,9 @@
 function automatic int set_neighbour(int tline, int skip = 0);
   int found;
   found = 0;
-  foreach (set_lines[line_set(tline)][index]) begin
+  foreach (set_lines[line_set(
+      tline
+  )][index]) begin
     int candidate;
     candidate = set_lines[line_set(tline)][index];
     if (candidate != tline && !locked_line[candidate]) begin
@@ -125,9 +127,9 @@ task automatic test_fills_one_set();
   int fills_before;
   int latency_saved;
   int ready_saved;
-  fills_before  = cover_fill_behind_fill;
+  fills_before = cover_fill_behind_fill;
   latency_saved = read_latency_max;
-  ready_saved   = memory_ready_percent;
+  ready_saved = memory_ready_percent;
   read_latency_max = 0;
   memory_ready_percent = 100;
   send_percent = 100;
@@ -152,8 +154,8 @@ task automatic test_fills_one_set();
         lines.push_back(set_neighbour(first, skip));
       end
       for (int index = 0; index < 20; index++) begin
-        issue(line_owner(lines[index%lines.size()]), 1'b0,
-              page_of(lines[index%lines.size()], index % 16), 0);
+        issue(line_owner(lines[index%lines.size()]), 1'b0, page_of(
+              lines[index%lines.size()], index % 16), 0);
       end
     end
     foreach (lines[index]) begin
@@ -397,7 +399,7 @@ task automatic test_replays_pinned();
   end
 
   foreach (lines[index]) begin
-    touched[lines[index]] = 1;
+    touched[lines[index]]   = 1;
     hold_read[lines[index]] = 1;
     reads_before.push_back(memory_reads.exists(lines[index]) ? memory_reads[lines[index]] : 0);
   end
@@ -427,7 +429,7 @@ endtask
 // the arbiter until a response frees an entry, and every line lands in
 // memory.
 task automatic test_buffer_room();
-  int held[$];
+  int held [$];
   int host;
   bit full;
   host = 2 % HOSTS;
@@ -447,7 +449,9 @@ task automatic test_buffer_room();
     extra_write_delay[tline] = 100000;
     held.push_back(tline);
     writes_before = memory_writes.exists(tline) ? memory_writes[tline] : 0;
-    foreach (set_lines[line_set(tline)][index]) begin
+    foreach (set_lines[line_set(
+        tline
+    )][index]) begin
       int other;
       other = set_lines[line_set(tline)][index];
       if (other != tline && index < WAYS + 3) begin
@@ -455,8 +459,10 @@ task automatic test_buffer_room();
       end
     end
     waited = 0;
-    while ((memory_writes.exists(tline) ? memory_writes[tline] : 0) == writes_before
-           && dut.u_walker.u_buffer.valid != '1 && waited < 4000) begin
+    while ((memory_writes.exists(
+        tline
+    ) ? memory_writes[tline] : 0) == writes_before && dut.u_walker.u_buffer.valid != '1 &&
+        waited < 4000) begin
       @(posedge clk);
       waited++;
     end
@@ -499,7 +505,7 @@ task automatic test_visit_behind_read();
   end
   read_to_visit = cover_access_to_visit;
   visit_to_read = cover_clear_to_read;
-  send_percent = 100;
+  send_percent  = 100;
   for (int trial = 0; trial < 48; trial++) begin
     int page;
     int gap;
@@ -531,14 +537,16 @@ task automatic test_visit_behind_read();
            cycle, cover_access_to_visit - read_to_visit, cover_clear_to_read - visit_to_read);
 endtask
 
-// One bubble for each queued line
-// Every host keeps the bank busy with hits while single installs, aborts and
-// back-to-back pairs of line writes pass. In the window around each, the
-// bank must miss a grant in exactly as many cycles as lines were queued.
+// At most one bubble for each queued line
+// Every host keeps the bank busy with hits while single installs and aborts
+// pass. The queued lines may wait behind the hits, but in the window around
+// each, the bank must miss a grant in at most as many cycles as lines were
+// queued, and the queue must drain once the hits stop.
 task automatic test_one_bubble();
   int warm[HOSTS];
   int idle_total;
   int writes_total;
+  int waited_total;
   for (int host = 0; host < HOSTS; host++) begin
     warm[host] = fresh_line(host);
     issue(host, 1'b0, page_of(warm[host], 0), 0);
@@ -549,14 +557,17 @@ task automatic test_one_bubble();
   mop_percent = 100;
   idle_total = 0;
   writes_total = 0;
+  waited_total = 0;
   for (int trial = 0; trial < 6; trial++) begin
     int slot;
     int idle;
     int writes;
+    int waited;
     int page;
-    page = page_of(warm[trial%HOSTS], 1 + trial);
-    idle = 0;
+    page   = page_of(warm[trial%HOSTS], 1 + trial);
+    idle   = 0;
     writes = 0;
+    waited = 0;
     start_migration(page, slot);
     check(slot >= 0, "slot for an install");
     for (int step = 0; step < 200; step++) begin
@@ -572,24 +583,33 @@ task automatic test_one_bubble();
         advance_migrations(0);
       end
       @(posedge clk);
+      if (step == 10) begin
+        writes += $countones(dut.queue_valid);
+      end
       if (step > 10) begin
         idle += int'(dut.u_queue.host_request != '0 && !dut.u_queue.grant_valid);
         writes += int'(dut.u_xlate.change.valid && (dut.u_xlate.change.install
                        || dut.u_xlate.change.lock || dut.u_xlate.change.entry_write));
+        waited += int'(dut.u_queue.grant_valid && dut.queue_valid != '0);
       end
     end
     finish_migration(slot, 1);
-    check(idle == writes && writes >= 1, $sformatf(
+    check(idle <= writes && writes >= 1, $sformatf(
           "%0d cycles without a grant for %0d queued lines", idle, writes));
     idle_total += idle;
     writes_total += writes;
+    waited_total += waited;
     wait_idle("one bubble");
+    wait_cycles(4);
+    check(dut.queue_valid == '0, "write queue drained once the hits stop");
   end
+  check(waited_total > 0, "queued lines waited behind grants");
   send_percent = 85;
   release_percent = 50;
   mop_percent = 90;
-  $display("[%0d] one bubble: %0d queued lines, %0d cycles without a grant", cycle, writes_total,
-           idle_total);
+  $display(
+      "[%0d] one bubble: %0d queued lines, %0d cycles without a grant, %0d grants past queued lines",
+      cycle, writes_total, idle_total, waited_total);
 endtask
 
 // A line written by the RAM while the next lookup of it is in cycle 6
@@ -601,12 +621,12 @@ endtask
 task automatic test_head_write_in_read_stage();
   int covered_before;
   covered_before = cover_head_to_read;
-  send_percent = 100;
+  send_percent   = 100;
   for (int trial = 0; trial < 12; trial++) begin
     int host;
     int tline;
     int reads_before;
-    host  = trial % HOSTS;
+    host = trial % HOSTS;
     tline = fresh_line(host);
     reads_before = memory_reads.exists(tline) ? memory_reads[tline] : 0;
     hold_read[tline] = 1;
@@ -619,8 +639,8 @@ task automatic test_head_write_in_read_stage();
     end
     wait_idle("head write beside a lookup");
     check((memory_reads.exists(tline) ? memory_reads[tline] : 0) <= reads_before + 1, $sformatf(
-          "line read at most once around its fill (%0d reads)",
-          memory_reads[tline] - reads_before));
+          "line read at most once around its fill (%0d reads)", memory_reads[tline] - reads_before
+          ));
   end
   send_percent = 85;
   check(cover_head_to_read > covered_before, "queued line written beside a lookup in cycle 6");
@@ -714,7 +734,7 @@ task automatic test_locked_set_misses();
   check(locked_in_set(set) == WAYS && locked_sets != 0, "every way of the set locked");
 
   // Misses of the set fail
-  terr_before = terr_count;
+  terr_before   = terr_count;
   faults_before = fault_read_count;
   for (int index = WAYS; index < WAYS + 3; index++) begin
     issue(line_owner(lines[index]), 1'b0, page_of(lines[index], 9), 0);
@@ -740,13 +760,14 @@ task automatic test_fill_beside_access();
   int evictions;
   covered_before = cover_access_to_fill;
   evictions = 0;
-  for (int trial = 0; trial < 16; trial++) begin
+  for (int trial = 0; trial < 24; trial++) begin
     int host;
     int tline;
     int page;
     int newer[$];
     int fill_line;
     int writes_before;
+    int distance;
     host  = trial % HOSTS;
     tline = fresh_line(host);
     page  = page_of(tline, 5);
@@ -757,25 +778,39 @@ task automatic test_fill_beside_access();
     if (ref_table[page].tier != GX_TIER_NEAR) begin
       run_migration(page, 1);
     end
-    run_visit(tline);
 
     // Make A the oldest line of its set, then miss on another line
-    foreach (newer[index]) begin
-      issue(line_owner(newer[index]), 1'b0, page_of(newer[index], 0), 0);
-      wait_requests("touch the newer lines");
+    // The newer lines are touched once before the visit of A, so that a miss
+    // among them cannot evict A after the visit has put it back.
+    for (int round = 0; round < 2; round++) begin
+      foreach (newer[index]) begin
+        issue(line_owner(newer[index]), 1'b0, page_of(newer[index], 0), 0);
+        wait_requests("touch the newer lines");
+      end
+      if (round == 0) begin
+        run_visit(tline);
+      end
+    end
+    // Let a write-back of the filled line complete, so that its table read
+    // goes to memory and waits there
+    while (written_back(
+        fill_line
+    )) begin
+      @(posedge clk);
     end
     hold_read[fill_line] = 1;
     issue(line_owner(fill_line), 1'b0, page_of(fill_line, 1), 0);
     wait_cycles(40);
     writes_before = memory_writes.exists(tline) ? memory_writes[tline] : 0;
     send_percent = 100;
-    if (trial < 8) begin
+    distance = trial % 8;
+    if (trial < 16) begin
       issue(host, 1'b0, page, 0);
-      wait_cycles(trial);
+      wait_cycles(distance);
       hold_read.delete(fill_line);
     end else begin
       hold_read.delete(fill_line);
-      wait_cycles(trial - 8);
+      wait_cycles(distance);
       issue(host, 1'b0, page, 0);
     end
     wait_idle("fill beside an access");
@@ -791,4 +826,214 @@ task automatic test_fill_beside_access();
         "fill read the access bits of its set as a read wrote one");
   $display("[%0d] fill beside access: %0d write-backs, %0d fills met the write", cycle, evictions,
            cover_access_to_fill - covered_before);
+endtask
+
+// A write-back of the line waits in the buffer or in memory
+function automatic bit written_back(int tline);
+  foreach (memory_pending[index]) begin
+    if (memory_pending[index].write && memory_pending[index].tline == tline) begin
+      return 1'b1;
+    end
+  end
+  for (int entry = 0; entry < CFG.writebacks; entry++) begin
+    if (dut.u_walker.u_buffer.valid[entry]
+        && int'(dut.u_walker.u_buffer.entry_tline[entry]) == tline) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// Counts before the requests of issue_misses
+int replays_before;
+int fills_before;
+int log_start;
+
+// Requests to one line that must miss, on a line that no other request
+// uses. A line found in the cache is given up and the next one is tried.
+task automatic issue_misses(input int host, input int count, output int tline, output int tags[$],
+                            output bit missed);
+  missed = 0;
+  for (int attempt = 0; attempt < 8 && !missed; attempt++) begin
+    int reads_before;
+    int tag;
+    tline = fresh_line(host);
+    crowd_set(tline, 2);
+    wait_idle("push the line out");
+    extra_read_delay[tline] = 80;
+    reads_before = memory_reads.exists(tline) ? memory_reads[tline] : 0;
+    replays_before = replay_grant_count;
+    fills_before = fill_request_count;
+    log_start = translate_log.size();
+    tags.delete();
+    for (int index = 0; index < count; index++) begin
+      issue_tag(host, index == 1, page_of(tline, index), index, tag);
+      tags.push_back(tag);
+    end
+    wait_idle("misses on one line");
+    extra_read_delay.delete(tline);
+    missed = memory_reads.exists(tline) && memory_reads[tline] == reads_before + 1;
+  end
+endtask
+
+// A fill translates the request at the head of its miss
+// A lone read or write miss is translated in the cycle of its fill and never
+// replays. Of three requests that miss on one line, the first is translated
+// with the fill and the other two replay behind it in order. A miss whose
+// table read fails is not translated by its fill.
+task automatic test_fill_with_request();
+  int host;
+  int tline;
+  int tags[$];
+  int order[$];
+  bit missed;
+  host = 2 % HOSTS;
+
+  // Lone read and write misses, then three requests on one line
+  for (int count = 1; count <= 3; count++) begin
+    issue_misses(host, count, tline, tags, missed);
+    check(missed, $sformatf("%0d requests missed on a line and read it once", count));
+    check(fill_request_count - fills_before == 1, $sformatf(
+          "first of %0d misses translated by the fill", count));
+    check(replay_grant_count - replays_before == count - 1, $sformatf(
+          "%0d of %0d misses replay (%0d replays)",
+          count - 1,
+          count,
+          replay_grant_count - replays_before
+          ));
+    check(last_translate_cycle[host][tags[0]] == last_fill_request_cycle + 1,
+          "first miss sent on in the cycle after the fill");
+    order.delete();
+    foreach (translate_log[index]) begin
+      if (index < log_start) begin
+        continue;
+      end
+      foreach (tags[position]) begin
+        if (translate_log[index] == host * MAX_TAGS + tags[position]) begin
+          order.push_back(position);
+        end
+      end
+    end
+    check(order.size() == count, "every miss on the line translated once");
+    foreach (order[index]) begin
+      check(order[index] == index, "misses on one line translated in arrival order");
+    end
+    if (count == 1) begin
+      for (int index = 0; index < CFG.mshrs; index++) begin
+        check(!(dut.mshr_valid[index] && int'(dut.mshr_tline[index]) == tline),
+              "MSHR of a lone miss freed with its fill");
+      end
+    end
+  end
+
+  // Failed table read
+  missed = 0;
+  for (int attempt = 0; attempt < 8 && !missed; attempt++) begin
+    tline = fresh_line(host);
+    crowd_set(tline, 2);
+    wait_idle("push the line out");
+    read_error_armed[tline] = 1;
+    fills_before = fill_request_count;
+    issue(host, 1'b0, page_of(tline, 7), 1);
+    wait_idle("miss with a failed table read");
+    missed = read_errors_fired.exists(tline);
+    read_error_armed.delete(tline);
+  end
+  check(missed, "a miss whose table read failed");
+  check(fill_request_count == fills_before, "fill of a failed table read translates nothing");
+  read_errors_fired.delete(tline);
+  $display("[%0d] fill with request: %0d fills translated a request, %0d replays", cycle,
+           fill_request_count, replay_grant_count);
+endtask
+
+// A write that misses on a line being copied rides its fill as a held pair
+// The page migrates, its table line is pushed out of the cache, and the owner
+// writes line 9 of the page while the table read is held. The token of line 9
+// is sent at a spread of distances before the read is released, until the
+// fill translates the write after the token and in the cycle after it.
+task automatic test_fill_request_in_copy();
+  localparam int LINE = 9;
+  int pairs_before;
+  int bypass_before;
+  pairs_before  = cover_fill_pair;
+  bypass_before = cover_fill_bypass;
+  for (int trial = 0; trial < 16; trial++) begin
+    int host;
+    int tline;
+    int page;
+    int slot;
+    int waited;
+    host  = trial % HOSTS;
+    tline = -1;
+    for (int index = 0; index < owned_lines[host].size() && tline < 0; index++) begin
+      int candidate;
+      candidate = owned_lines[host][(index+7*trial)%owned_lines[host].size()];
+      if (!locked_set_of(candidate) && !page_migrating[page_of(candidate, 5)]) begin
+        tline = candidate;
+      end
+    end
+    check(tline >= 0, "a line outside locked sets");
+    if (tline < 0) begin
+      continue;
+    end
+    touched[tline] = 1;
+    page = page_of(tline, 5);
+    start_migration(page, slot);
+    check(slot >= 0, "slot for a migration under a fill");
+    if (slot < 0) begin
+      continue;
+    end
+    waited = 0;
+    while (!slots[slot].installed && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(slots[slot].installed, "page installed for its copy");
+    crowd_set(tline, 2);
+    wait_idle("push the migrating line out");
+    while (written_back(
+        tline
+    )) begin
+      @(posedge clk);
+    end
+    hold_read[tline] = 1;
+    issue(host, 1'b1, page, LINE);
+    wait_cycles(30);
+    send_mop(slot, GX_MOP_TOKEN, LINE);
+    wait_cycles(trial % 12);
+    hold_read.delete(tline);
+    wait_idle("write under a copy");
+    finish_migration(slot, 1);
+    wait_idle("migration under a fill aborted");
+  end
+  check(cover_fill_pair > pairs_before, "fill carried a write to a copying line as a pair");
+  check(cover_fill_bypass > bypass_before,
+        "fill carried such a write in the cycle after its token");
+  $display("[%0d] fill under a copy: %0d pairs, %0d through the token bypass", cycle,
+           cover_fill_pair - pairs_before, cover_fill_bypass - bypass_before);
+endtask
+
+// A burst below 2 acts as 2 at the bank
+task automatic test_bank_burst_floor();
+  int total;
+  int saved;
+  total = 0;
+  for (int host = 0; host < HOSTS; host++) begin
+    total += (regs.host[host].weight == 0) ? 1 : int'(regs.host[host].weight);
+  end
+  saved = int'(regs.rate_burst);
+  for (int burst = 0; burst < 4; burst++) begin
+    int expected;
+    regs.rate_burst = GX_RATE_BURST_W'(burst);
+    wait_cycles(4);
+    expected = ((burst < 2) ? 2 : burst) * total;
+    check(int'(dut.u_queue.u_rate.limit) == expected, $sformatf(
+          "bank rate counter limit %0d at burst %0d, expected %0d",
+          int'(dut.u_queue.u_rate.limit),
+          burst,
+          expected
+          ));
+  end
+  regs.rate_burst = GX_RATE_BURST_W'(saved);
+  wait_cycles(4);
 endtask

@@ -1607,8 +1607,18 @@ module gx_remap_tb #(
   int cover_clear_to_read;
   int cover_head_to_read;
   int cover_access_to_fill;
+  int cover_fill_pair;
+  int cover_fill_bypass;
+  int cover_fill_refund;
+  int cover_spare_grant;
+  bit spare_last;
+  int pointer_last;
+  int used_last;
   int queue_peak;
   int bubble_count;
+  int replay_grant_count;
+  int fill_request_count;
+  longint last_fill_request_cycle;
   longint last_fill_grant[SETS];
   longint last_commit_grant[SETS];
 
@@ -1623,7 +1633,41 @@ module gx_remap_tb #(
       occupancy  = $countones(dut.queue_valid);
       queue_peak = (occupancy > queue_peak) ? occupancy : queue_peak;
       cover_queue_full += int'(dut.grant_hold.no_room && dut.u_queue.host_request != '0);
-      bubble_count += int'(dut.grant_hold.bubble);
+      bubble_count += int'(dut.u_queue.bubble);
+      replay_grant_count += int'(dut.u_queue.grant_valid
+                                 && dut.u_queue.grant_op.source == gx_remap_pkg::GX_RSRC_REPLAY);
+      if (dut.u_xlate.miss_cmd.fill_request) begin
+        fill_request_count++;
+        last_fill_request_cycle = cycle;
+        cover_fill_pair += int'(dut.u_xlate.pair);
+        cover_fill_bypass += int'(dut.u_xlate.pair && dut.u_xlate.token_bypass);
+      end
+
+      // A fill that carries its request is charged three grants, and one is
+      // returned when it installs nothing
+      if (dut.u_queue.grant_valid && dut.u_queue.grant_op.kind == gx_remap_pkg::GX_ROP_FILL
+          && dut.u_queue.grant_op.with_request) begin
+        check(dut.u_queue.rate_charge[host_of(dut.u_queue.grant_op.host)] == 2'd3,
+              "fill with its request charged three grants");
+      end
+      if (dut.u_xlate.xlate_valid && dut.u_xlate.xlate_op.kind == gx_remap_pkg::GX_ROP_FILL
+          && dut.u_xlate.xlate_op.with_request) begin
+        check(dut.fill_refund[host_of(dut.u_xlate.xlate_op.host)] == !dut.u_xlate.change.install,
+              "one grant returned exactly when a fill with its request installs nothing");
+        cover_fill_refund += int'(!dut.u_xlate.change.install);
+      end
+
+      // A host held for room keeps its weighted turn while another is granted
+      if (spare_last) begin
+        check(
+            int'(dut.u_queue.u_host_arb.pointer) == pointer_last
+              && int'(dut.u_queue.u_host_arb.used) == used_last,
+            "weighted turn kept over a grant in place of a held host");
+      end
+      spare_last = dut.u_queue.grant_host && !dut.u_queue.weighted_ok;
+      pointer_last = int'(dut.u_queue.u_host_arb.pointer);
+      used_last = int'(dut.u_queue.u_host_arb.used);
+      cover_spare_grant += int'(spare_last);
       for (int older = 0; older < QUEUE_DEPTH; older++) begin
         for (int newer = older + 1; newer < QUEUE_DEPTH; newer++) begin
           cover_two_writes_one_way += int'(dut.u_lookup.read_stage_valid
@@ -1714,7 +1758,15 @@ module gx_remap_tb #(
           "queued and same-cycle line writes forwarded to lookups covered");
     check(cover_fill_behind_fill > 0 && cover_commit_by_fill > 0,
           "fills behind fills and commits beside fills covered");
-    check(queue_peak <= 2, $sformatf("write queue never above two lines (peak %0d)", queue_peak));
+    check(queue_peak == QUEUE_DEPTH, $sformatf(
+          "write queue filled to its %0d lines (peak %0d)", QUEUE_DEPTH, queue_peak));
+    $display("cover: %0d fills carried a write as a pair, %0d through the token bypass",
+             cover_fill_pair, cover_fill_bypass);
+    $display(
+        "cover: %0d fills with their request installed nothing, %0d grants in place of a held host",
+        cover_fill_refund, cover_spare_grant);
+    check(LARGE || cover_fill_refund > 0, "fill with its request that installed nothing covered");
+    check(LARGE || cover_spare_grant > 0, "grant in place of a host held for room covered");
   endtask
 
   // Directed tests
@@ -1794,11 +1846,14 @@ module gx_remap_tb #(
     test_one_bubble();
     test_head_write_in_read_stage();
     test_two_writes_one_way();
+    test_fill_with_request();
+    test_bank_burst_floor();
     if (!LARGE) begin
       test_replays_pinned();
       test_buffer_room();
       test_fill_beside_access();
       test_locked_set_misses();
+      test_fill_request_in_copy();
     end
     random_traffic("random", LARGE ? 20000 : 30000, bank_lines, 20, 3, 0);
     test_reset_in_traffic();
