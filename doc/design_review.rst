@@ -362,3 +362,64 @@ then their specification before the RTL was written (rows C1 to C12).
        quanta of every host port of the build, and the quantum is the weight,
        or 1 for a weight of 0.
      - ``gx_top_regs_*``, ``gx_rate_tier_tb``
+
+Remap bank changes for victim latency
+-------------------------------------
+
+The write queue that drains into free cycles and the fills that translate the
+request waiting on them were reviewed as a specification, with the bank
+pipeline model, before their RTL was written.
+
+.. list-table:: Review findings on the remap bank changes
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - A page migrates and its line 9 is copying. Its table line is not
+       cached, and the owner writes line 9, which allocates an MSHR as its only
+       waiter. If the fill that carries the write matched the migration slot
+       and the token bypass on the fill's own page and line, the write would
+       go to the source alone, after the copy had read it, and a read after
+       the commit would return the old data.
+     - High
+     - At its grant the fill takes the request's kind, page, line, tag and
+       write-data index, and the request passes the slot match, the token
+       bypass, the pair and held halves, the epoch tag and the far touch as a
+       hit of its page.
+     - ``gx_remap_tb`` (fill under a copy, with the token translated in the
+       cycle before)
+   * - B2
+     - A fill that carries its request is charged three at its grant, but
+       whether it installs is known only at the translation stage. A fill in
+       a set whose ways are all pinned or locked then paid three for nothing,
+       which the charge rule did not state.
+     - Medium
+     - One of the three grants is returned through the refund of the rate
+       counters when the fill installs nothing.
+     - ``gx_remap_tb`` (charge of every fill with its request, refund
+       exactly when it installs nothing, in a locked set)
+   * - B3
+     - With ``RATE_BURST`` 0 or 1 the counter limit is W, so a charge of three
+       from a counter at W passes the floor and one grant of the charge is
+       lost. An aggressor that always misses then pays 24 instead of 32 per
+       miss and takes about 4/3 of its share of the bank.
+     - Low
+     - At the bank arbiters a ``RATE_BURST`` below 2 acts as 2.
+     - ``gx_remap_tb``, ``gx_remap_large_tb`` (counter limit at bursts 0 to
+       3)
+   * - B4
+     - A host left out of the arbitration while the queue lacked room lost
+       the rest of its weighted turn, because the weighted round robin starts
+       a new turn on a grant away from its pointer. Under miss-heavy load
+       weighted hosts got less than their weight.
+     - Low
+     - The weighted round robin still sees the held host. When it picks one,
+       a plain round robin grants another host within the tiers, and the
+       weighted round robin keeps its pointer and turn.
+     - ``gx_remap_tb`` (turn unchanged over every grant in place of a held
+       host)

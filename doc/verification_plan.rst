@@ -660,9 +660,10 @@ The remap bank's unit testbench (``gx_remap_tb`` on a stress configuration
 with a write queue of two lines, ``gx_remap_large_tb`` and
 ``gx_remap_large_macro_tb`` on the large one) checks every translation, event,
 visit result and table write-back against its own reference of the table.
-These directed cases aim at the write queue and the added RAM address stage.
-Each also requires that its cover count inside the bank was reached, and the
-run requires that the queue never held more than two lines.
+These directed cases aim at the write queue, the added RAM address stage and
+fills that translate the request waiting on them. Each also requires that its
+cover count inside the bank was reached, and the run requires that the queue
+filled to its depth at least once.
 
 .. list-table:: Write queue cases
    :header-rows: 1
@@ -690,9 +691,11 @@ run requires that the queue never held more than two lines.
      - A read of a near page and a visit of its line, in both orders, at
        distances of 0 to 7 cycles, until one writes the access bits in the
        cycle in which the other reads them.
-   * - One bubble per line
-     - Hits from every host while single installs and aborts pass, and
-       exactly one cycle without a grant for each queued line.
+   * - At most one bubble per line
+     - Hits from every host while single installs and aborts pass. At most one
+       cycle without a grant for each line queued in the window or waiting at
+       its start, some grants while a line waits, and an empty queue once the
+       hits stop.
    * - Line written beside cycle 6
      - Lookups of a line at distances of 0 to 5 cycles after its table read
        returns, until the RAM writes the filled line while a lookup that read
@@ -701,6 +704,20 @@ run requires that the queue never held more than two lines.
      - Commits of two pages of one line back to back and reads of both pages
        at every distance up to 11 cycles, until a lookup meets both queued
        writes.
+   * - Fill with its request
+     - A lone read miss, a lone write miss, and three requests (read, write,
+       read) that miss on one line. The first request of each is sent on in
+       the cycle after its fill, the others replay in arrival order, the MSHR
+       of a lone miss is freed with its fill, and a fill of a failed table read
+       translates nothing.
+   * - Bank burst floor
+     - ``RATE_BURST`` 0 to 3, and the bank's counter limit must be 2 W for 0
+       and 1 and B W above.
+   * - Fill under a copy (stress only)
+     - A page migrates, its table line is pushed out, and the owner writes
+       line 9 while the table read is held. The token of line 9 is sent 0 to
+       11 cycles before the read returns, until the fill carries the write as
+       a held pair, once with the token translated in the cycle before.
    * - Replays pinned (stress only)
      - Six lines of one set and several hosts miss together, and each line
        must be read from memory once.
@@ -716,6 +733,11 @@ run requires that the queue never held more than two lines.
      - Every way of one set is locked by failed write-backs, and six requests
        that miss in the set must complete with errors and log ``TABLE_READ``
        faults.
+
+In every cycle the testbench also checks that a fill with its request is
+charged three grants, that one is returned exactly when it installs nothing,
+and that the weighted round robin keeps its pointer and turn over a grant in
+place of a host held for room. The stress run must see both of the last two.
 
 Before the other cases, one table-init fails the writes of the last 12 lines
 of the bank on each near channel. Their responses are held until every other
@@ -951,12 +973,12 @@ self-tests also pass on Verilator, on both builds.
      - pass
      -
    * - ``isolation``
-     - fail
+     - pass
      - not run
-     - Victims' mean read latency rises 17.1 to 21.5% over the 20,000 cycles
-       of the test (target 15%) and every victim gets 95.1% of its demand or
-       more. Before the single-port remap bank was merged, the rate tiers gave
-       10.4 to 15.1% here and 9.0 to 12.8% over 200,000 cycles.
+     - Victims' mean read latency rises 9.1 to 14.9% over the 20,000 cycles
+       of the test (target 15%) and every victim gets 95.3% of its demand or
+       more. The 200,000-cycle run was last made before the single-port
+       remap bank was merged (9.0 to 12.8%).
    * - ``throughput``
      - pass
      - not run
