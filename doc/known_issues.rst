@@ -12,24 +12,25 @@ data corruption or hang.
      - Kind
      - Reason
    * - Victim latency under an aggressor
-     - Missed target, failing test
-     - On the integrated design ``gx_top_isolation_large`` (20,000 cycles)
-       puts every victim's mean read latency 17.1 to 21.5% above its run
-       without the aggressor, against at most 15%, while every victim gets
-       95.1 to 96.7% of its demand. The wait from request to bank grant rose
-       from about 8 to 28 to 32 cycles, so the remap banks are the bottleneck:
-       every fill of the aggressor now also costs its bank a write bubble, and
-       a fill waits while another fill of its set is in the pipeline. With the
-       rate tiers alone, before the single-port remap bank was merged, the
-       ``make perf`` run (``gx_top_isolation_full_large``, 200,000 cycles after
-       warm-up) measured 9.0 to 12.8% and the 20,000-cycle test 10.4 to 15.1%,
-       against 21 to 27% without the tiers. The 200,000-cycle run has not been
-       repeated on the integrated design. Per stage in that earlier run, with
-       the aggressor against without it: request to bank grant 13.6 to 17.5
-       against 6.5 to 7.7 cycles, bank grant to translated queue 4.0 in both,
-       translated queue to AR 7.4 to 8.5 against 5.2 to 6.0, AR to R 84.2 to
-       84.7 against 84.1, and R to response 4.8 to 4.9 in both. The test stays
-       in ``dv/tests.list`` marked as a known issue.
+     - Thin margin, full-length run not repeated
+     - ``gx_top_isolation_large`` (20,000 cycles) passes. Every victim's mean
+       read latency is 9.1 to 14.9% above its run without the aggressor,
+       against at most 15%, and every victim gets 95.3 to 98.2% of its
+       demand. Three victims are within 0.7 points of the target, so a change
+       that moves the bank's grant order can tip the test. Per stage, with the
+       aggressor against without it: request to bank grant 15.6 to 24.4
+       against 7.3 to 9.9 cycles, bank grant to translated queue 5.0 in both,
+       translated queue to AR 6.3 to 9.7 against 5.8 to 7.2, AR to R 83.6 to
+       84.7 against 83.6 to 84.3, and R to response 4.7 to 4.8 against 4.9 to
+       5.0. The bank wait is still the largest term. It is now mostly victims
+       queueing behind each other in the cycles left after the aggressor's
+       grants within its rate (its lookup and its fill with the request, two
+       per miss), not write bubbles. Before the write queue drained into free
+       cycles and fills carried their request, the test measured 17.1 to
+       21.5% with a bank wait of 27.4 to 32.1 cycles. The ``make perf`` run
+       over 200,000 cycles after warm-up (``gx_top_isolation_full_large``),
+       which the target names, has not been repeated on the integrated
+       design.
    * - Zipf target at full size
      - Missed target
      - At full size, measured before the copies were moved onto pool
