@@ -251,9 +251,9 @@ operation writes a line cannot be granted, and the bubbles that its waiting
 writer forces drain the queue. When the weighted round robin picks such a
 host, another host is granted in its place by a plain round robin within the
 same rule of tiers, and the weighted round robin keeps its pointer and turn,
-so the held host loses no part of its turn.
-The bubble is charged, in the bank's rate counters, to the host that the
-operation is charged to, when the operation is granted.
+so the held host loses no part of its turn. The bubble is charged, in the
+bank's rate counters, to the host that the operation is charged to, when the
+operation is granted.
 
 An operation in cycle 6 compares its set with every line in the write queue
 and with the line that the translation stage writes in the same cycle, and in
@@ -298,19 +298,19 @@ the pipeline treats the request as a hit of that page: the slot match of cycle
 7, the bypass of a token translated in the cycle before, the pair and held
 halves of a write to a copying or copied line, the epoch tag and the far touch
 work as for a hit. The translation stage takes the request's entry from the
-installed line, sets its accessed bit in that line where it would on a hit,
-and sends the request to its channel in the cycle of the install. The request returns its miss-buffer entry there, and the rest of the
-MSHR's list replays as before. When the request was the only one waiting, the
-MSHR is freed with the fill and the way is not pinned. A later request to the
-line either joins the MSHR and replays after it or, once the MSHR is freed,
-finds the installed line by forwarding, so the requests of a line keep their
-order. A fill whose table read
-failed, whose set is locked or that finds no victim translates nothing, and a
-migration operation or visit at the head of the list replays as before. A fill
-that carries a request is charged as three grants (the fill, its write cycle
-and the request) at its grant, and one of them is returned through the refund
-of the rate counters when the fill then installs nothing. A miss of a host
-therefore costs two arbitrated operations where it cost three, while its
+installed line, sets its accessed bit in that line where it would on a hit, and
+sends the request to its channel in the cycle of the install. The request
+returns its miss-buffer entry there, and the rest of the MSHR's list replays as
+before. When the request was the only one waiting, the MSHR is freed with the
+fill and the way is not pinned. A later request to the line either joins the
+MSHR and replays after it or, once the MSHR is freed, finds the installed line
+by forwarding, so the requests of a line keep their order. A fill whose table
+read failed, whose set is locked or that finds no victim translates nothing,
+and a migration operation or visit at the head of the list replays as before. A
+fill that carries a request is charged as three grants (the fill, its write
+cycle and the request) at its grant, and one of them is returned through the
+refund of the rate counters when the fill then installs nothing. A miss of a
+host therefore costs two arbitrated operations where it cost three, while its
 charge is unchanged. Because three grants can be charged at once, a
 ``RATE_BURST`` below 2 acts as 2 at the bank arbiters.
 
