@@ -31,6 +31,19 @@ data corruption or hang.
        over 200,000 cycles after warm-up (``gx_top_isolation_full_large``),
        which the target names, has not been repeated on the integrated
        design.
+   * - Dropped sample in ``gx_top_tiering_small``
+     - Failing test, test gap
+     - The phase of exact counts issues one far access every four cycles and
+       requires that no hot-page sample is dropped. Two banks that translate
+       far requests in one cycle drop one sample by *Hot-page tracker* in the
+       microarchitecture, and the pacing at the host port does not keep the
+       banks apart: a host whose sub-queue credits run out at the far channel
+       queues in its bank, and the bank then grants back to back. Since the
+       bank write queue drains into free cycles and fills translate their
+       request, the timing of the earlier phases differs, one grant of bank 0
+       meets one of bank 3, and the test reports one dropped sample. The
+       histograms still match. The test stays in ``dv/tests.list`` marked as
+       a known issue until it paces by translation or allows for the drops.
    * - Zipf target at full size
      - Missed target
      - At full size, measured before the copies were moved onto pool
