@@ -968,10 +968,16 @@ self-tests also pass on Verilator, on both builds.
      - pass
      - pass
      - Worst hit path 11 cycles, worst response path 4 cycles
-   * - ``corners``, ``tiering``
+   * - ``corners``
      - pass
      - pass
      -
+   * - ``tiering``
+     - pass
+     - fail
+     - The small build drops one hot-page sample in the phase of exact counts,
+       where two banks translate far requests in one cycle (see the known
+       issues). Its histograms still match.
    * - ``isolation``
      - pass
      - not run
