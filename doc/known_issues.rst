@@ -79,8 +79,13 @@ data corruption or hang.
        cycle ahead of its spill and fill decisions, a change that had removed
        a 4 ps miss on an earlier build. The change kept ``epoch-prove`` from
        finishing in 15 minutes where it had taken 3, so it was taken back, and
-       the build has not been synthesized since. Nothing is placed or routed,
-       hold is not timed, and ``make pnr`` is not built.
+       the build has not been synthesized since. The remap bank alone
+       (``make synth SYNTH_TOP=gx_remap_bank``) meets the clock with 12 ps to
+       spare by the estimate since its write queue drains into free cycles
+       and fills carry their request, against 71 ps before. Its latest paths
+       run from the walker's fetch queue to the table address of a request,
+       and from the translation stage to the MSHR counts. Nothing is placed
+       or routed, hold is not timed, and ``make pnr`` is not built.
    * - Size of the large build
      - Observation
      - 2.53 million cells, 0.62 million registers and 642,000 um2, of which
