@@ -151,10 +151,10 @@ mutant-proofs:
 # Formal proofs
 # Each job names a file formal/gx_<unit>.sby and one of its tasks. Tasks run
 # JOBS at a time, and a task that times out or stays undecided fails.
-FORMAL_JOBS ?= epoch-prove frontend-bound frontend-tagbound wdrr-share512 wdrr-share2048 \
-  stack-prove wdrr-share0 migrate-bmc frontend-bmc frontend-tagbmc epoch-cover stack-cover \
-  wdrr-cover0 wdrr-cover512 migrate-cover frontend-cover frontend-boundcover frontend-tagcover \
-  frontend-tagboundcover
+FORMAL_JOBS ?= epoch-prove frontend-taglive frontend-bound frontend-tagbound wdrr-share512 \
+  wdrr-share2048 frontend-tagsafe frontend-safe stack-prove wdrr-share0 migrate-bmc frontend-bmc \
+  frontend-tagbmc frontend-live epoch-cover stack-cover wdrr-cover0 wdrr-cover512 migrate-cover \
+  frontend-cover frontend-boundcover frontend-livecover frontend-tagcover frontend-tagboundcover
 FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
 
 .PHONY: formal

@@ -7,6 +7,11 @@ tagbmc: first
 tagbound: both
 tagcover: covers
 tagboundcover: boundcovers
+safe: safety
+tagsafe: safety
+live: liveness
+taglive: liveness
+livecover: livecovers
 
 [options]
 first: mode bmc
@@ -25,12 +30,27 @@ cover: timeout 300
 boundcover: timeout 300
 tagcover: timeout 600
 tagboundcover: timeout 600
+safety: mode prove
+safety: depth 2
+liveness: mode prove
+liveness: depth 17
+livecovers: mode cover
+livecovers: depth 24
+safe: timeout 600
+tagsafe: timeout 600
+live: timeout 600
+taglive: timeout 900
+livecover: timeout 600
 
 [engines]
 first: abc bmc3
 both: abc bmc3
 covers: smtbmc yices
 boundcovers: smtbmc yices
+safe: smtbmc yices
+tagsafe: smtbmc bitwuzla
+liveness: smtbmc yices
+livecovers: smtbmc yices
 
 [script]
 bmc: read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_credit.sv gx_ram_1r1w.sv gx_host_ingress.sv gx_decode.sv gx_host_egress.sv gx_frontend_formal.sv --top gx_frontend_formal
@@ -41,6 +61,11 @@ tagbmc: read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_credit.sv gx_ram_1r1w.sv
 tagcover: read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_credit.sv gx_ram_1r1w.sv gx_host_ingress.sv gx_decode.sv gx_host_egress.sv gx_frontend_formal.sv --top gx_frontend_formal -G ROW_PER_TAG=1
 tagbound: read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_credit.sv gx_ram_1r1w.sv gx_host_ingress.sv gx_decode.sv gx_host_egress.sv gx_frontend_formal.sv --top gx_frontend_formal -G TAG_BITS=1 -G CHECK_BOUND=1 -G ROW_PER_TAG=1
 tagboundcover: read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_credit.sv gx_ram_1r1w.sv gx_host_ingress.sv gx_decode.sv gx_host_egress.sv gx_frontend_formal.sv --top gx_frontend_formal -G TAG_BITS=1 -G CHECK_BOUND=1 -G ROW_PER_TAG=1
+safe: read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_credit.sv gx_ram_1r1w.sv gx_host_ingress.sv gx_decode.sv gx_host_egress.sv gx_frontend_formal.sv --top gx_frontend_formal
+tagsafe: read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_credit.sv gx_ram_1r1w.sv gx_host_ingress.sv gx_decode.sv gx_host_egress.sv gx_frontend_formal.sv --top gx_frontend_formal -G ROW_PER_TAG=1
+live: read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_credit.sv gx_ram_1r1w.sv gx_host_ingress.sv gx_decode.sv gx_host_egress.sv gx_frontend_formal.sv --top gx_frontend_formal -G TAG_BITS=1 -G CHECK_BOUND=1 -G ROUTE_WAIT=2 -G ANSWER_WAIT=2 -G CREDIT_WAIT=2 -G RESPONSE_BOUND=15
+taglive: read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_credit.sv gx_ram_1r1w.sv gx_host_ingress.sv gx_decode.sv gx_host_egress.sv gx_frontend_formal.sv --top gx_frontend_formal -G TAG_BITS=1 -G CHECK_BOUND=1 -G ROUTE_WAIT=2 -G ANSWER_WAIT=2 -G CREDIT_WAIT=2 -G RESPONSE_BOUND=15 -G ROW_PER_TAG=1
+livecover: read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_credit.sv gx_ram_1r1w.sv gx_host_ingress.sv gx_decode.sv gx_host_egress.sv gx_frontend_formal.sv --top gx_frontend_formal -G TAG_BITS=1 -G CHECK_BOUND=1 -G ROUTE_WAIT=2 -G ANSWER_WAIT=2 -G CREDIT_WAIT=2 -G RESPONSE_BOUND=15
 prep -top gx_frontend_formal
 # Replace flip-flops that can hold only one value, word by word first
 # The bit-level pass alone crashed now and then on this harness.

@@ -137,13 +137,17 @@ module gx_frontend_formal
 
   // Map HPA pages 0 and 1 to pool pages 6 and 7, page 2 past the pool range
   // and page 3 to no extent
+  localparam int unsigned POOL_PAGES = 8;
+  localparam int unsigned EXTENT_PAGES = 3;
+  localparam int unsigned EXTENT_POOL_PAGE = 6;
+
   always_comb begin
     regs = '0;
     regs.host[0].pool_base = '0;
-    regs.host[0].pool_pages = (GX_POOL_PAGE_W + 1)'(8);
+    regs.host[0].pool_pages = (GX_POOL_PAGE_W + 1)'(POOL_PAGES);
     regs.host[0].extent[0].base_page = '0;
-    regs.host[0].extent[0].page_count = (GX_POOL_PAGE_W + 1)'(3);
-    regs.host[0].extent[0].pool_page = GX_POOL_PAGE_W'(6);
+    regs.host[0].extent[0].page_count = (GX_POOL_PAGE_W + 1)'(EXTENT_PAGES);
+    regs.host[0].extent[0].pool_page = GX_POOL_PAGE_W'(EXTENT_POOL_PAGE);
   end
 
   always_comb begin
@@ -510,6 +514,17 @@ module gx_frontend_formal
     a_response_bound :
     assert property (@(posedge clk) disable iff (!rst_n) overdue == '0);
 
+    logic [TAGS-1:0] aged;
+
+    always_comb begin
+      for (int t = 0; t < TAGS; t++) begin
+        aged[t] = !outstanding[t] || age[t] != '0;
+      end
+    end
+
+    i_aged :
+    assert property (@(posedge clk) disable iff (!rst_n) aged == '1);
+
     c_response_at_bound :
     cover property (@(posedge clk) disable iff (!rst_n)
         rsp_valid && outstanding[rsp_tag] && 32'(age[rsp_tag]) == RESPONSE_BOUND);
@@ -530,5 +545,328 @@ module gx_frontend_formal
 
   c_flush_with_outstanding :
   cover property (@(posedge clk) disable iff (!rst_n) flush_req && flush_done && flushed_busy);
+
+  // Relate the units to the models, so that the checks above are inductive
+  // Every tag the host sees outstanding is in exactly one place of the port,
+  // and each place holds what the models say of its tag.
+  localparam int unsigned INGRESS_DEPTH = CFG.ingress_depth;
+  localparam int unsigned QUEUE_SUM = CFG.rsp_entries + CFG.wdb_entries;
+  localparam int unsigned QUEUE_DEPTH = (QUEUE_SUM < GX_TAGS) ? QUEUE_SUM : GX_TAGS;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned PLACE_W = 4;
+  localparam int unsigned PAGE_HIGH_W = GX_HLINE_W - GX_LINE_W - 1;
+  localparam int unsigned SPAN = (EXTENT_PAGES < POOL_PAGES - EXTENT_POOL_PAGE) ? EXTENT_PAGES :
+      POOL_PAGES - EXTENT_POOL_PAGE;
+
+  function automatic logic in_window(int unsigned slot, int unsigned read, int unsigned count,
+                                     int unsigned depth);
+    int unsigned offset;
+    offset = (slot >= read) ? slot - read : slot + depth - read;
+    return offset < count;
+  endfunction
+
+  logic flush_last;
+  logic flush_before;
+  logic presented_last;
+  logic spent_last;
+  logic accepted_last;
+  logic [TAG_BITS-1:0] accepted_tag;
+  logic released_last;
+  logic released_write_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_last <= 1'b0;
+      flush_before <= 1'b0;
+      presented_last <= 1'b0;
+      spent_last <= 1'b0;
+      accepted_last <= 1'b0;
+      accepted_tag <= '0;
+      released_last <= 1'b0;
+      released_write_last <= 1'b0;
+    end else begin
+      flush_last <= flush_req && up;
+      flush_before <= flush_last;
+      presented_last <= present;
+      spent_last <= present && has_credit;
+      accepted_last <= accept;
+      accepted_tag <= req_tag;
+      released_last <= tag_release_valid;
+      released_write_last <= tag_release_valid && op[tag_release_tag[TAG_BITS-1:0]] == GX_OP_WRITE;
+    end
+  end
+
+  // Note the slot of each tag in the response queue of the egress
+  // Tracking the slot by tag spares the checks a search of the 256 slots of
+  // the version with a row per tag.
+  logic [TAGS-1:0] queued;
+  logic [TAGS-1:0][QUEUE_W-1:0] slot_of;
+  logic [TAGS-1:0][QUEUE_W-1:0] rank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued <= '0;
+      slot_of <= '0;
+    end else begin
+      for (int t = 0; t < TAGS; t++) begin
+        if (u_egress.push_err && u_egress.err_entry.tag == GX_TAG_W'(t)) begin
+          queued[t] <= 1'b1;
+          slot_of[t] <= u_egress.queue_write;
+        end else if (u_egress.push_cpl && u_egress.cpl_entry.tag == GX_TAG_W'(t)) begin
+          queued[t] <= 1'b1;
+          slot_of[t] <= u_egress.cpl_slot;
+        end else if (u_egress.pop && u_egress.head.tag == GX_TAG_W'(t)) begin
+          queued[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      rank[t] = (slot_of[t] >= u_egress.queue_read) ? slot_of[t] - u_egress.queue_read :
+          QUEUE_W'(32'(slot_of[t]) + QUEUE_DEPTH - 32'(u_egress.queue_read));
+    end
+  end
+
+  // Find each tag in the port
+  logic [TAGS-1:0] at_ingress;
+  logic [TAGS-1:0][1:0] in_ingress_queue;
+  logic [TAGS-1:0] at_stage;
+  logic [TAGS-1:0] at_error;
+  logic [TAGS-1:0][1:0] in_skid;
+  logic [TAGS-1:0] at_back;
+  logic [TAGS-1:0] at_release;
+  logic [TAGS-1:0][PLACE_W-1:0] places;
+  logic [TAGS-1:0] holds_entry;
+  logic [TAGS-1:0] holds_write;
+  gx_status_e [TAGS-1:0] status;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      at_ingress[t] = accepted_last && accepted_tag == TAG_BITS'(t);
+      in_ingress_queue[t] = '0;
+      for (int i = 0; i < INGRESS_DEPTH; i++) begin
+        in_ingress_queue[t] += 2'(in_window(i, u_ingress.u_queue.read_index,
+            u_ingress.u_queue.count, INGRESS_DEPTH)
+            && u_ingress.u_queue.storage[i].tag == GX_TAG_W'(t));
+      end
+      at_stage[t] = u_decode.stage_valid && u_decode.stage_tag == GX_TAG_W'(t);
+      at_error[t] = u_egress.derr_held_valid && u_egress.derr_held.tag == GX_TAG_W'(t);
+      in_skid[t] = '0;
+      for (int c = 0; c < CHANS; c++) begin
+        in_skid[t] += 2'(u_egress.skid_valid[c] && u_egress.skid[c].tag == GX_TAG_W'(t));
+      end
+      at_back[t] = left[t] != '0 || in_skid[t] != '0 || u_egress.pair_seen[t];
+      at_release[t] = u_egress.tag_release_valid && u_egress.tag_release_tag == GX_TAG_W'(t);
+      places[t] = PLACE_W'(at_ingress[t]) + PLACE_W'(in_ingress_queue[t]) + PLACE_W'(at_stage[t])
+          + PLACE_W'(at_error[t]) + PLACE_W'(at_back[t]) + PLACE_W'(queued[t])
+          + PLACE_W'(at_release[t]);
+      holds_entry[t] = op[t] == GX_OP_READ
+          && (at_error[t] || at_back[t] || queued[t] || at_release[t]);
+      holds_write[t] = op[t] == GX_OP_WRITE
+          && (at_stage[t] || at_error[t] || at_back[t] || queued[t] || at_release[t]);
+      status[t] = miss[t] ? GX_STATUS_ADDR_ERROR : (failed[t] ? GX_STATUS_MEM_ERROR : GX_STATUS_OKAY);
+    end
+  end
+
+  // Check that every place holds an outstanding tag, once
+  logic places_known;
+  logic [TAGS-1:0] place_once;
+
+  always_comb begin
+    places_known = 1'b1;
+    for (int i = 0; i < INGRESS_DEPTH; i++) begin
+      if (in_window(i, u_ingress.u_queue.read_index, u_ingress.u_queue.count, INGRESS_DEPTH)
+          && 32'(u_ingress.u_queue.storage[i].tag) >= TAGS) begin
+        places_known = 1'b0;
+      end
+    end
+    for (int c = 0; c < CHANS; c++) begin
+      if (u_egress.skid_valid[c] && 32'(u_egress.skid[c].tag) >= TAGS) begin
+        places_known = 1'b0;
+      end
+    end
+    // Every slot of the queue holds a queued tag
+    if (32'(u_egress.queue_count) != $countones(queued)) begin
+      places_known = 1'b0;
+    end
+    for (int k = 0; k < TAGS; k++) begin
+      logic ranked;
+      ranked = 1'b0;
+      for (int t = 0; t < TAGS; t++) begin
+        ranked |= queued[t] && 32'(rank[t]) == k;
+      end
+      if (k < 32'(u_egress.queue_count) && !ranked) begin
+        places_known = 1'b0;
+      end
+    end
+    if ((u_decode.stage_valid && 32'(u_decode.stage_tag) >= TAGS)
+        || (u_egress.derr_held_valid && 32'(u_egress.derr_held.tag) >= TAGS)
+        || (u_egress.tag_release_valid && 32'(u_egress.tag_release_tag) >= TAGS)
+        || (accepted_last && u_ingress.in_tag != GX_TAG_W'(accepted_tag))
+        || 32'(u_egress.queue_read) >= QUEUE_DEPTH || 32'(u_egress.queue_count) > QUEUE_DEPTH
+        || u_egress.queue_write != ((32'(u_egress.queue_read) + 32'(u_egress.queue_count)
+        >= QUEUE_DEPTH) ? u_egress.queue_read + u_egress.queue_count - QUEUE_DEPTH :
+        u_egress.queue_read + u_egress.queue_count)) begin
+      places_known = 1'b0;
+    end
+    for (int t = 0; t < TAGS; t++) begin
+      place_once[t] = places[t] <= PLACE_W'(1) && (places[t] == '0 || outstanding[t])
+          && (places[t] != '0 || !outstanding[t] || flush_req)
+          && u_ingress.busy[t] == (places[t] != '0 && !at_ingress[t]);
+    end
+  end
+
+  i_places_known :
+  assert property (@(posedge clk) disable iff (!rst_n) places_known);
+
+  i_place_once :
+  assert property (@(posedge clk) disable iff (!rst_n) place_once == '1);
+
+  // Check what each place holds
+  logic [TAGS-1:0] content_ok;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      content_ok[t] = 1'b1;
+      if (at_ingress[t] && (u_ingress.in_op != op[t]
+          || u_ingress.in_line[GX_HLINE_W-1:GX_LINE_W+1] != PAGE_HIGH_W'(miss[t]))) begin
+        content_ok[t] = 1'b0;
+      end
+      for (int i = 0; i < INGRESS_DEPTH; i++) begin
+        if (in_window(i, u_ingress.u_queue.read_index, u_ingress.u_queue.count, INGRESS_DEPTH)
+            && u_ingress.u_queue.storage[i].tag == GX_TAG_W'(t)
+            && (u_ingress.u_queue.storage[i].op != op[t]
+            || u_ingress.u_queue.storage[i].line_addr[GX_HLINE_W-1:GX_LINE_W+1]
+            != PAGE_HIGH_W'(miss[t]))) begin
+          content_ok[t] = 1'b0;
+        end
+      end
+      if (at_stage[t] && (u_decode.stage_op != op[t] || u_decode.stage_error != miss[t]
+          || u_decode.stage_bank != '0)) begin
+        content_ok[t] = 1'b0;
+      end
+      if (at_error[t] && (u_egress.derr_held.op != op[t] || !miss[t])) begin
+        content_ok[t] = 1'b0;
+      end
+      if ((at_ingress[t] || in_ingress_queue[t] != '0 || at_stage[t] || at_error[t])
+          && (routed[t] || left[t] != '0)) begin
+        content_ok[t] = 1'b0;
+      end
+      if (at_back[t] && (miss[t] || !routed[t] || (paired[t] && op[t] != GX_OP_WRITE)
+          || 32'(left[t]) + 32'(in_skid[t]) + 32'(u_egress.pair_seen[t]) != (paired[t] ? 2 : 1)
+          || (table_error[t] && (paired[t] || in_skid[t] != '0 || failed[t]))
+          || (u_egress.pair_seen[t] && !paired[t]))) begin
+        content_ok[t] = 1'b0;
+      end
+      if (at_back[t] && !table_error[t]) begin
+        logic skid_failed;
+        skid_failed = u_egress.pair_seen[t] && u_egress.pair_error[t];
+        for (int c = 0; c < CHANS; c++) begin
+          if (u_egress.skid_valid[c] && u_egress.skid[c].tag == GX_TAG_W'(t)) begin
+            if (u_egress.skid[c].status != GX_STATUS_OKAY) begin
+              skid_failed = 1'b1;
+            end
+            if (u_egress.skid[c].op != op[t] || u_egress.skid[c].pair != paired[t]
+                || u_egress.skid[c].host != '0
+                || !(u_egress.skid[c].status inside {GX_STATUS_OKAY, GX_STATUS_MEM_ERROR})) begin
+              content_ok[t] = 1'b0;
+            end
+          end
+        end
+        if (failed[t] != skid_failed) begin
+          content_ok[t] = 1'b0;
+        end
+      end
+      if (queued[t] && (32'(slot_of[t]) >= QUEUE_DEPTH
+          || 32'(rank[t]) >= 32'(u_egress.queue_count)
+          || u_egress.queue[slot_of[t]].tag != GX_TAG_W'(t)
+          || u_egress.queue[slot_of[t]].op != op[t] || u_egress.queue[slot_of[t]].status != status[t]
+          || !(miss[t] || (routed[t] && left[t] == '0)))) begin
+        content_ok[t] = 1'b0;
+      end
+      if (at_release[t] && (u_egress.rsp_entry_release != (op[t] == GX_OP_READ)
+          || !(miss[t] || (routed[t] && left[t] == '0)))) begin
+        content_ok[t] = 1'b0;
+      end
+    end
+  end
+
+  i_content :
+  assert property (@(posedge clk) disable iff (!rst_n) content_ok == '1);
+
+  // Check the response stage
+  i_response_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!rsp_valid || (u_egress.tag_release_valid && u_egress.tag_release_tag == rsp.tag
+      && rsp.op == op[rsp_tag] && rsp.status == status[rsp_tag]))
+      && (!u_egress.tag_release_valid || rsp_valid || flush_req)
+      && (u_egress.tag_release_valid || !u_egress.rsp_entry_release)
+      && 32'(u_egress.credits) + 32'(rsp_valid) == 32'(rsp_credits) && rsp_credits <= 9'd255);
+
+  // Check the ingress registers and credits
+  i_ingress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_ingress.running == up && u_egress.running == up
+      && u_ingress.in_valid == presented_last && u_ingress.in_flush == flush_last
+      && u_ingress.prev_flush == flush_before && u_ingress.accept == accepted_last
+      && (presented_last || !spent_last) && (spent_last || !accepted_last)
+      && (spent_last || !presented_last || credits == '0)
+      && 32'(u_ingress.host_credits) + 32'(u_ingress.owed_credits) + 32'(u_ingress.u_queue.count)
+      + 32'(u_ingress.req_credit) == INGRESS_DEPTH
+      && (flush_last || flush_before || 32'(u_ingress.host_credits) == 32'(credits) + 32'(spent_last))
+      && (!(flush_last || flush_before) || (credits == '0 && !u_ingress.req_credit))
+      && 32'(u_ingress.u_queue.count) <= INGRESS_DEPTH
+      && 32'(u_ingress.u_queue.write_index) == (32'(u_ingress.u_queue.read_index)
+      + 32'(u_ingress.u_queue.count)) % INGRESS_DEPTH
+      && u_ingress.u_queue.push_ready == (up && 32'(u_ingress.u_queue.count) != INGRESS_DEPTH)
+      && 32'(u_ingress.tag_count) == $countones(u_ingress.busy)
+      && u_ingress.busy[GX_TAGS-1:TAGS] == '0
+      && (!u_ingress.flush_done || (u_ingress.tag_count == '0 && flush_last))
+      && (!flush_seen_done || outstanding == '0)
+      && (up || (32'(u_ingress.owed_credits) == INGRESS_DEPTH && !u_ingress.req_credit
+      && !flush_last && !presented_last && !flush_seen_done && credits == '0
+      && rsp_credits == '0 && !u_ingress.flush_done)));
+
+  // Check the decoder windows and read-return entries
+  localparam logic [1:0] DECODE_WARM = 2'd3;
+
+  i_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      up == (u_decode.warmup != '0) && (up || outstanding == '0)
+      && (u_decode.warmup == DECODE_WARM || (!u_decode.stage_valid
+      && u_ingress.u_queue.count == '0))
+      && (u_decode.warmup >= 2'd2 || outstanding == '0)
+      && (u_decode.warmup != 2'd2 || outstanding == at_ingress)
+      && (u_decode.warmup == '0 || (32'(u_decode.pool_end) == POOL_PAGES
+      && 32'(u_decode.limit[0]) == EXTENT_PAGES && u_decode.below[0] == '0
+      && u_decode.offset[0] == GX_POOL_PAGE_W'(-EXTENT_POOL_PAGE)))
+      && (u_decode.warmup < 2'd2 || 32'(u_decode.span[0]) == SPAN)
+      && (u_decode.warmup != DECODE_WARM || (u_decode.low[0] == '0 && 32'(u_decode.high[0]) == SPAN))
+      && 32'(u_decode.u_entries.avail) + $countones(holds_entry) == CFG.rsp_entries);
+
+  // Check the write rows of the version with free lists
+  if (!ROW_PER_TAG) begin : g_row_pool
+    // The write flag is the top bit of a tag's record, above its row
+    localparam int unsigned WRITE_FLAG = $clog2(CFG.wdb_entries + CFG.ingress_depth);
+
+    logic [TAGS-1:0] record_ok;
+
+    always_comb begin
+      for (int t = 0; t < TAGS; t++) begin
+        record_ok[t] = !u_ingress.busy[t]
+            || u_ingress.g_row_pool.u_tag_record.g_flops.memory[t][WRITE_FLAG]
+            == (op[t] == GX_OP_WRITE);
+      end
+    end
+
+    i_write_rows :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        record_ok == '1 && u_ingress.g_row_pool.release_pending == released_last
+        && (!released_last || u_ingress.g_row_pool.release_record.is_write == released_write_last)
+        && 32'(u_ingress.g_row_pool.writes_out) == $countones(holds_write)
+        + 32'(released_last && released_write_last));
+  end
 
 endmodule
