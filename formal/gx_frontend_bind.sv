@@ -2,10 +2,10 @@
 
 bind tb_frontend_env gx_frontend_props #(
     .CFG(CFG),
-    .ROUTE_WAIT(1),
-    .ANSWER_WAIT(1),
-    .CREDIT_WAIT(1),
-    .RESPONSE_BOUND(10),
+    .ROUTE_WAIT(2),
+    .ANSWER_WAIT(2),
+    .CREDIT_WAIT(2),
+    .RESPONSE_BOUND(15),
     .TAGS_CHECKED(2)
 ) u_frontend_props (
     .clk(clk),

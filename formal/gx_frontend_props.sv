@@ -5,10 +5,10 @@ module gx_frontend_props
 #(
     parameter gx_cfg_t CFG = GX_CFG_FORMAL,
     // Waits of the environment and the bound, as in the proof harness
-    parameter int unsigned ROUTE_WAIT = 1,
-    parameter int unsigned ANSWER_WAIT = 1,
-    parameter int unsigned CREDIT_WAIT = 1,
-    parameter int unsigned RESPONSE_BOUND = 10,
+    parameter int unsigned ROUTE_WAIT = 2,
+    parameter int unsigned ANSWER_WAIT = 2,
+    parameter int unsigned CREDIT_WAIT = 2,
+    parameter int unsigned RESPONSE_BOUND = 15,
     parameter int unsigned TAGS_CHECKED = 2
 ) (
     input logic clk,
@@ -49,6 +49,7 @@ module gx_frontend_props
   logic [8:0] credits;
   logic [8:0] rsp_credits;
   logic [GX_TAGS-1:0] outstanding;
+  gx_op_e [GX_TAGS-1:0] op;
   logic accept;
   logic [GX_TAG_W:0] outstanding_count;
 
@@ -80,6 +81,7 @@ module gx_frontend_props
       credits <= '0;
       rsp_credits <= '0;
       outstanding <= '0;
+      op <= '0;
     end else begin
       up <= 1'b1;
       if (flush_req) begin
@@ -97,6 +99,7 @@ module gx_frontend_props
         end
         if (accept) begin
           outstanding[req.tag] <= 1'b1;
+          op[req.tag] <= req.op;
         end
       end
     end
@@ -208,6 +211,32 @@ module gx_frontend_props
     end
   end
 
+  // Answer only outstanding tags, once each, with their op
+  // A flush lowered before flush_done leaves the host view unknown, so the
+  // check stops until the next reset.
+  logic exact;
+  int unsigned responses_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exact <= 1'b1;
+    end else if (flush_early && !flush_req) begin
+      exact <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && rsp_valid && exact) begin
+      responses_seen <= responses_seen + 1;
+    end
+  end
+
+  a_response_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n || !exact) rsp_valid |-> outstanding[rsp.tag]);
+
+  a_response_op :
+  assert property (@(posedge clk) disable iff (!rst_n || !exact) rsp_valid |-> rsp.op == op[rsp.tag]);
+
   for (genvar t = 0; t < GX_TAGS; t++) begin : g_tag
     logic request_seen;
     logic response_seen;
@@ -243,6 +272,8 @@ module gx_frontend_props
   end
 
   final begin
+    $display("gx_frontend_props: %0d responses checked for an outstanding tag and its op",
+             responses_seen);
     if (PROOF_SIZE) begin
       $display("gx_frontend_props: %0d responses checked against the bound of %0d cycles, %0d excused",
                responses_checked, RESPONSE_BOUND, responses_excused);
