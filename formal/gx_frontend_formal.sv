@@ -514,6 +514,9 @@ module gx_frontend_formal
     a_response_bound :
     assert property (@(posedge clk) disable iff (!rst_n) overdue == '0);
 
+    // Keep the age of an outstanding request above zero
+    // An induction that starts a request at age 0 gives it a cycle past the
+    // bound.
     logic [TAGS-1:0] aged;
 
     always_comb begin
@@ -565,6 +568,7 @@ module gx_frontend_formal
     return offset < count;
   endfunction
 
+  // Delay the host side to the cycle in which the ingress sees it
   logic flush_last;
   logic flush_before;
   logic presented_last;
@@ -605,15 +609,15 @@ module gx_frontend_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queued <= '0;
+      queued  <= '0;
       slot_of <= '0;
     end else begin
       for (int t = 0; t < TAGS; t++) begin
         if (u_egress.push_err && u_egress.err_entry.tag == GX_TAG_W'(t)) begin
-          queued[t] <= 1'b1;
+          queued[t]  <= 1'b1;
           slot_of[t] <= u_egress.queue_write;
         end else if (u_egress.push_cpl && u_egress.cpl_entry.tag == GX_TAG_W'(t)) begin
-          queued[t] <= 1'b1;
+          queued[t]  <= 1'b1;
           slot_of[t] <= u_egress.cpl_slot;
         end else if (u_egress.pop && u_egress.head.tag == GX_TAG_W'(t)) begin
           queued[t] <= 1'b0;
@@ -647,13 +651,13 @@ module gx_frontend_formal
       at_ingress[t] = accepted_last && accepted_tag == TAG_BITS'(t);
       in_ingress_queue[t] = '0;
       for (int i = 0; i < INGRESS_DEPTH; i++) begin
-        in_ingress_queue[t] += 2'(in_window(i, u_ingress.u_queue.read_index,
-            u_ingress.u_queue.count, INGRESS_DEPTH)
-            && u_ingress.u_queue.storage[i].tag == GX_TAG_W'(t));
+        in_ingress_queue[t] +=
+            2'(in_window(i, u_ingress.u_queue.read_index, u_ingress.u_queue.count, INGRESS_DEPTH) &&
+               u_ingress.u_queue.storage[i].tag == GX_TAG_W'(t));
       end
       at_stage[t] = u_decode.stage_valid && u_decode.stage_tag == GX_TAG_W'(t);
       at_error[t] = u_egress.derr_held_valid && u_egress.derr_held.tag == GX_TAG_W'(t);
-      in_skid[t] = '0;
+      in_skid[t]  = '0;
       for (int c = 0; c < CHANS; c++) begin
         in_skid[t] += 2'(u_egress.skid_valid[c] && u_egress.skid[c].tag == GX_TAG_W'(t));
       end
@@ -677,8 +681,9 @@ module gx_frontend_formal
   always_comb begin
     places_known = 1'b1;
     for (int i = 0; i < INGRESS_DEPTH; i++) begin
-      if (in_window(i, u_ingress.u_queue.read_index, u_ingress.u_queue.count, INGRESS_DEPTH)
-          && 32'(u_ingress.u_queue.storage[i].tag) >= TAGS) begin
+      if (in_window(
+              i, u_ingress.u_queue.read_index, u_ingress.u_queue.count, INGRESS_DEPTH
+          ) && 32'(u_ingress.u_queue.storage[i].tag) >= TAGS) begin
         places_known = 1'b0;
       end
     end
@@ -735,11 +740,11 @@ module gx_frontend_formal
         content_ok[t] = 1'b0;
       end
       for (int i = 0; i < INGRESS_DEPTH; i++) begin
-        if (in_window(i, u_ingress.u_queue.read_index, u_ingress.u_queue.count, INGRESS_DEPTH)
-            && u_ingress.u_queue.storage[i].tag == GX_TAG_W'(t)
-            && (u_ingress.u_queue.storage[i].op != op[t]
-            || u_ingress.u_queue.storage[i].line_addr[GX_HLINE_W-1:GX_LINE_W+1]
-            != PAGE_HIGH_W'(miss[t]))) begin
+        if (in_window(
+                i, u_ingress.u_queue.read_index, u_ingress.u_queue.count, INGRESS_DEPTH
+            ) && u_ingress.u_queue.storage[i].tag == GX_TAG_W'(t) &&
+                (u_ingress.u_queue.storage[i].op != op[t] || u_ingress.u_queue.storage[i].line_addr[
+                 GX_HLINE_W-1:GX_LINE_W+1] != PAGE_HIGH_W'(miss[t]))) begin
           content_ok[t] = 1'b0;
         end
       end
@@ -797,54 +802,104 @@ module gx_frontend_formal
   assert property (@(posedge clk) disable iff (!rst_n) content_ok == '1);
 
   // Check the response stage
-  i_response_stage :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!rsp_valid || (u_egress.tag_release_valid && u_egress.tag_release_tag == rsp.tag
-      && rsp.op == op[rsp_tag] && rsp.status == status[rsp_tag]))
-      && (!u_egress.tag_release_valid || rsp_valid || flush_req)
-      && (u_egress.tag_release_valid || !u_egress.rsp_entry_release)
-      && 32'(u_egress.credits) + 32'(rsp_valid) == 32'(rsp_credits) && rsp_credits <= 9'd255);
+  logic response_ok;
 
-  // Check the ingress registers and credits
-  i_ingress :
+  assign response_ok = (!rsp_valid || (u_egress.tag_release_valid
+      && u_egress.tag_release_tag == rsp.tag && rsp.op == op[rsp_tag]
+      && rsp.status == status[rsp_tag]))
+      && (!u_egress.tag_release_valid || rsp_valid || flush_req)
+      && (u_egress.tag_release_valid || !u_egress.rsp_entry_release);
+
+  i_response_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) response_ok);
+
+  i_response_credits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_ingress.running == up && u_egress.running == up
+      32'(u_egress.credits) + 32'(rsp_valid) == 32'(rsp_credits) && rsp_credits <= 9'd255);
+
+  // Check the ingress register against the host a cycle earlier
+  logic ingress_ok;
+
+  assign ingress_ok = u_ingress.running == up && u_egress.running == up
       && u_ingress.in_valid == presented_last && u_ingress.in_flush == flush_last
       && u_ingress.prev_flush == flush_before && u_ingress.accept == accepted_last
-      && (presented_last || !spent_last) && (spent_last || !accepted_last)
-      && (spent_last || !presented_last || credits == '0)
-      && 32'(u_ingress.host_credits) + 32'(u_ingress.owed_credits) + 32'(u_ingress.u_queue.count)
-      + 32'(u_ingress.req_credit) == INGRESS_DEPTH
-      && (flush_last || flush_before || 32'(u_ingress.host_credits) == 32'(credits) + 32'(spent_last))
-      && (!(flush_last || flush_before) || (credits == '0 && !u_ingress.req_credit))
-      && 32'(u_ingress.u_queue.count) <= INGRESS_DEPTH
+      && (presented_last || !spent_last) && (spent_last || !accepted_last);
+
+  i_ingress_register :
+  assert property (@(posedge clk) disable iff (!rst_n) ingress_ok);
+
+  // Check the request credits
+  // Around the end of a flush the host and the ingress zero their credits in
+  // different cycles, so the counts are compared only away from it.
+  logic credits_ok;
+
+  assign credits_ok = (spent_last || !presented_last || credits == '0)
+      && 32'(u_ingress.host_credits) + 32'(u_ingress.owed_credits)
+      + 32'(u_ingress.u_queue.count) + 32'(u_ingress.req_credit) == INGRESS_DEPTH
+      && (flush_last || flush_before
+      || 32'(u_ingress.host_credits) == 32'(credits) + 32'(spent_last))
+      && (!(flush_last || flush_before) || (credits == '0 && !u_ingress.req_credit));
+
+  i_request_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) credits_ok);
+
+  // Check the request queue and the busy tags
+  logic ingress_queue_ok;
+  logic busy_ok;
+
+  assign ingress_queue_ok = 32'(u_ingress.u_queue.count) <= INGRESS_DEPTH
       && 32'(u_ingress.u_queue.write_index) == (32'(u_ingress.u_queue.read_index)
       + 32'(u_ingress.u_queue.count)) % INGRESS_DEPTH
-      && u_ingress.u_queue.push_ready == (up && 32'(u_ingress.u_queue.count) != INGRESS_DEPTH)
-      && 32'(u_ingress.tag_count) == $countones(u_ingress.busy)
-      && u_ingress.busy[GX_TAGS-1:TAGS] == '0
-      && (!u_ingress.flush_done || (u_ingress.tag_count == '0 && flush_last))
-      && (!flush_seen_done || outstanding == '0)
-      && (up || (32'(u_ingress.owed_credits) == INGRESS_DEPTH && !u_ingress.req_credit
-      && !flush_last && !presented_last && !flush_seen_done && credits == '0
-      && rsp_credits == '0 && !u_ingress.flush_done)));
+      && u_ingress.u_queue.push_ready == (up && 32'(u_ingress.u_queue.count) != INGRESS_DEPTH);
 
-  // Check the decoder windows and read-return entries
+  assign busy_ok = 32'(u_ingress.tag_count) == $countones(
+      u_ingress.busy
+  ) && u_ingress.busy[GX_TAGS-1:TAGS] == '0 &&
+      (!u_ingress.flush_done || (u_ingress.tag_count == '0 && flush_last)) &&
+      (!flush_seen_done || outstanding == '0);
+
+  i_request_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) ingress_queue_ok);
+
+  i_busy_tags :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_ok);
+
+  // Check the first cycles after reset
+  // Nothing is accepted before the decoder windows settle, and the first cycle
+  // holds the reset values.
   localparam logic [1:0] DECODE_WARM = 2'd3;
 
-  i_decode :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      up == (u_decode.warmup != '0) && (up || outstanding == '0)
-      && (u_decode.warmup == DECODE_WARM || (!u_decode.stage_valid
-      && u_ingress.u_queue.count == '0))
+  logic start_ok;
+
+  assign start_ok = up == (u_decode.warmup != '0)
+      && (u_decode.warmup == DECODE_WARM
+      || (!u_decode.stage_valid && u_ingress.u_queue.count == '0))
       && (u_decode.warmup >= 2'd2 || outstanding == '0)
       && (u_decode.warmup != 2'd2 || outstanding == at_ingress)
-      && (u_decode.warmup == '0 || (32'(u_decode.pool_end) == POOL_PAGES
+      && (up || (32'(u_ingress.owed_credits) == INGRESS_DEPTH && !u_ingress.req_credit
+      && !flush_last && !presented_last && !flush_seen_done && credits == '0
+      && rsp_credits == '0 && !u_ingress.flush_done));
+
+  i_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start_ok);
+
+  // Check the decoder windows and read-return entries
+  logic windows_ok;
+
+  assign windows_ok = (u_decode.warmup == '0 || (32'(u_decode.pool_end) == POOL_PAGES
       && 32'(u_decode.limit[0]) == EXTENT_PAGES && u_decode.below[0] == '0
       && u_decode.offset[0] == GX_POOL_PAGE_W'(-EXTENT_POOL_PAGE)))
       && (u_decode.warmup < 2'd2 || 32'(u_decode.span[0]) == SPAN)
-      && (u_decode.warmup != DECODE_WARM || (u_decode.low[0] == '0 && 32'(u_decode.high[0]) == SPAN))
-      && 32'(u_decode.u_entries.avail) + $countones(holds_entry) == CFG.rsp_entries);
+      && (u_decode.warmup != DECODE_WARM
+      || (u_decode.low[0] == '0 && 32'(u_decode.high[0]) == SPAN));
+
+  i_decode_windows :
+  assert property (@(posedge clk) disable iff (!rst_n) windows_ok);
+
+  i_read_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(u_decode.u_entries.avail) + $countones(
+      holds_entry
+  ) == CFG.rsp_entries);
 
   // Check the write rows of the version with free lists
   if (!ROW_PER_TAG) begin : g_row_pool
@@ -861,12 +916,22 @@ module gx_frontend_formal
       end
     end
 
-    i_write_rows :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        record_ok == '1 && u_ingress.g_row_pool.release_pending == released_last
-        && (!released_last || u_ingress.g_row_pool.release_record.is_write == released_write_last)
-        && 32'(u_ingress.g_row_pool.writes_out) == $countones(holds_write)
-        + 32'(released_last && released_write_last));
+    logic release_ok;
+    logic writes_ok;
+
+    assign release_ok = u_ingress.g_row_pool.release_pending == released_last
+        && (!released_last || u_ingress.g_row_pool.release_record.is_write == released_write_last);
+
+    assign writes_ok = 32'(u_ingress.g_row_pool.writes_out) == $countones(
+        holds_write
+    ) + 32'(released_last && released_write_last) &&
+        32'(u_ingress.g_row_pool.writes_out) <= CFG.wdb_entries;
+
+    i_write_records :
+    assert property (@(posedge clk) disable iff (!rst_n) record_ok == '1 && release_ok);
+
+    i_write_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) writes_ok);
   end
 
 endmodule
