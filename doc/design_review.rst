@@ -388,8 +388,9 @@ reviewed before its RTL was written (rows H1 and H2).
      - Medium
      - The host-port tasks also run on the proof configuration with 256
        write-data and read-return entries, so both versions are proved.
-     - ``frontend-tagbmc``, ``frontend-tagbound``, ``frontend-tagcover``,
-       ``frontend-tagboundcover``, ``gx_frontend_tb``
+     - ``frontend-tagsafe``, ``frontend-taglive``, ``frontend-tagbmc``,
+       ``frontend-tagbound``, ``frontend-tagcover``, ``frontend-tagboundcover``,
+       ``gx_frontend_tb``
    * - H2
      - The layout build, with 8 write-data and 16 read-return entries, takes
        the free-list rows, so its layout and the checks of the routed netlist

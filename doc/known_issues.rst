@@ -78,10 +78,10 @@ data corruption or hang.
      - Limitation
      - The read after a commit (migration engine) is proved only to depth 24,
        because neither unbounded engine finished in about 10 minutes. The host
-       ports are proved only bounded too: one response per request, within 10
-       cycles, with two tags in use and the memory and the host never waiting
-       (depth 18), and no extra response with four tags (depth 12). A longer
-       wait or more tags give a longer response bound that is not proved. The
+       ports are proved unbounded to give no extra or wrong response with four
+       tags in use, and a response within 15 cycles with two tags in use while
+       the bank queue, the memory and the host each wait at most 2 cycles. The
+       response bound with more tags in use or longer waits is not proved. The
        grant bound of the channel arbiter is proved with two hosts, weights
        below 4, and ``RATE_BURST`` and ``RATE_WINDOW`` below 4 at share 0 and
        below 2 at shares 512 and 2048. The frame-reuse proof never spills the

@@ -191,11 +191,11 @@ expects it to swap.
    * - Credits, response credits, flush and reset behaviour at the host port
      - Host agent
    * - No wrong, extra or early response at a host port (four tags), and
-       exactly one response within 10 cycles of the request when the bank
-       side, the memory and the host never wait (two tags)
-     - Formal proof of the host port at the proof size, bounded to depths 12
-       and 18 (``make formal``, ``formal/README.rst``), and the same bound in
-       the front-end unit test (``make test TEST_LIST=formal/props.list``)
+       exactly one response within 15 cycles of the request when the bank
+       side, the memory and the host each wait at most 2 cycles (two tags)
+     - Formal proof of the host port at the proof size, unbounded
+       (``make formal``, ``formal/README.rst``), and the same checks in the
+       front-end unit test (``make test TEST_LIST=formal/props.list``)
    * - AXI4 rules and reset behaviour of the channels
      - Memory model
    * - Zero wait states on APB, one wait state across the end of reset,
