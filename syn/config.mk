@@ -33,12 +33,6 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-# Hold repair
-# Hold is repaired with 50 ps in hand, because the extraction after routing
-# found up to 14 ps less hold slack at BC than the estimates that the repairs
-# work on, at 89 endpoints (outputs and register file inputs).
-export HOLD_SLACK_MARGIN = 50
-
 # Reset timing
 export POST_SYNTH_TCL = $(SYN_DIR)/reset_untimed.tcl
 export PRE_CTS_TCL = $(SYN_DIR)/reset_timed.tcl
