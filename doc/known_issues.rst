@@ -66,6 +66,21 @@ data corruption or hang.
      - In ``gx_top_commands_large``, 64 pins with eight commands queued took
        about 70,000 cycles, about 1,100 cycles a page. No target binds this
        figure directly, but the Zipf target needs faster copies.
+   * - Hold of the layout build at the fast corner
+     - Missed target
+     - ``make pnr`` routes the layout build with no DRC violation and meets
+       setup at both corners, but 89 endpoints miss hold at BC by up to
+       14.0 ps: 82 outputs and 7 inputs of register file macros. The worst
+       path runs from ``u_top.g_chan[1].u_chan.u_axi.u_w_fifo.storage[0][219]``
+       to the output ``far_axi_req[300]``. Output hold is checked against the
+       late latency of the virtual port clock (576 ps, the arrival of the tree
+       at WC), while the data leave at the BC arrival of about 245 ps, so every
+       output path is padded by some 200 ps of hold buffers, and the repair,
+       which works on estimated wires, left too little after extraction. A
+       hold margin of 50 ps on every endpoint added about 100,000 hold
+       buffers, raised the violations of the router's first pass from 55,000
+       to 72,000, and the router was killed when the machine ran out of
+       memory, so that margin was taken back.
    * - Clock of the large build
      - Limitation
      - ``make synth`` meets the 2.5 ns clock at the slow corner with 58 ps to
@@ -86,18 +101,11 @@ data corruption or hang.
        the clock with 12 ps to spare by the estimate, and the large build has
        not been synthesized with that change. The large build is not placed
        or routed, and its hold is not timed.
-   * - Hold of the layout build
-     - Missed target
-     - ``make pnr`` places and routes the layout build (521,203 cells and 474
-       macros) with every net routed and no DRC violation, and meets setup at
-       both corners (307 ps at WC and 1,001 ps at BC to spare) and hold at WC
-       (37 ps), but 89 endpoints miss hold at the BC corner by up to 14 ps,
-       because routing used up the margin that hold repair left after the
-       clock tree. The flow now repairs hold with 50 ps in hand
-       (``syn/config.mk``), and that second run had not finished when this
-       was written. The layout build keeps the free-list host port, so the
-       host port with a row per tag of the large and small builds is timed
-       only by ``make synth``.
+   * - Per-tag host port in layout
+     - Limitation
+     - The layout build keeps the free-list host port, so the host port with
+       a row per tag of the large and small builds is timed only by
+       ``make synth``.
    * - Size of the large build
      - Observation
      - 2.67 million cells, 0.60 million registers and 687,000 um2, of which
