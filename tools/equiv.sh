@@ -1,15 +1,7 @@
 #!/usr/bin/env bash
-# Netlist against RTL with gatesyn's reference and eqcheck
+# Netlist equivalence with gatesyn's reference and eqcheck
 #
 # Usage: tools/equiv.sh NAME NETLIST
-#
-# Proves NETLIST equal to the RTL of EQUIV_TOP (file list EQUIV_FILES). The
-# work folder EQUIV_DIR holds the reference in ref/, and NAME/ with a copy of
-# the netlist and the stages of its synthesis (EQUIV_STAGES), since eqcheck
-# refuses inputs in its own folder and paths through symbolic links. Cells
-# named in EQUIV_PHYSICAL (fill, tap, decap) are dropped where the netlist
-# holds them.
-# Only exit 0 of eqcheck passes.
 set -euo pipefail
 
 if [[ $# -ne 2 ]]; then
@@ -42,7 +34,7 @@ read -ra physical <<<"${EQUIV_PHYSICAL:-}"
 mkdir -p "$EQUIV_DIR"
 work=$(realpath "$EQUIV_DIR")
 
-# Write the reference once for every netlist of the same RTL
+# Write the reference of the RTL
 echo "== equiv $name: reference of $EQUIV_TOP"
 mkdir -p "$work/ref"
 library_options=()
@@ -61,12 +53,13 @@ gatesyn ref --top "$EQUIV_TOP" "${library_options[@]}" --threads "$threads" \
 golden_x=free
 if grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/ref/findings.txt"; then
   golden_x=dont_care
-  echo "== equiv $name: the reference holds x (out-of-range reads), so golden_x is dont_care"
-  grep -E '^warning .*SV-276|^warning .*can pass the end' "$work/ref/findings.txt" |
-    sed 's/^warning /   /' || true
+  echo "== equiv $name: the reference holds x, so golden_x is dont_care"
+  grep -E '^(x|undriven|full_case|parallel_case) |can pass the end' "$work/ref/findings.txt" |
+    sed 's/^/   /' || true
 fi
 
 # Copy the netlist and its stages below the work folder
+# eqcheck refuses inputs in its own folder and paths through symbolic links.
 echo "== equiv $name: netlist $netlist"
 rm -rf "${work:?}/$name"
 mkdir -p "$work/$name"
