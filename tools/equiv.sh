@@ -25,7 +25,7 @@ if [[ -n $stages && ! -f $stages/ladder.txt ]]; then
   echo "error: no stages of synthesis in $stages" >&2
   exit 1
 fi
-threads=${JOBS:-2}
+threads=${EQUIV_THREADS:-${JOBS:-2}}
 budget=${EQUIV_BUDGET:-3600}
 read -ra libraries <<<"$EQUIV_LIBS"
 read -ra clocks <<<"$EQUIV_CLOCKS"
@@ -109,6 +109,9 @@ job=$work/$name.yaml
   [[ -n $hints ]] && echo "$hints"
   echo "threads: $threads"
   echo "budget_wall_s: $budget"
+  if [[ -n ${EQUIV_MEMORY:-} ]]; then
+    echo "budget_rss_gb: $EQUIV_MEMORY"
+  fi
   echo "report_json: $name.json"
   echo "log_file: $name.log"
 } >"$job"
