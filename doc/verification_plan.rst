@@ -958,9 +958,14 @@ needs over 13 GB of memory.
      - ``make equiv-synth``
      - eqcheck exits with 0, as described in ``tools/README.rst``.
    * - Equivalence of the routed netlist
-     - ``make equiv-routed ROUTED_NETLIST=...``
-     - The same, for the final netlist of the layout flow. The fill, decap
-       and tap cells are dropped, as they carry no logic.
+     - ``make equiv-routed``
+     - The same, for the netlist that ``make pnr`` copies to
+       ``build/pnr/final`` or the one named by ``ROUTED_NETLIST``. Fill,
+       decap and tap cells are dropped where the netlist holds them, as they
+       carry no logic.
+
+``gate-sim`` and ``gate-reset`` run on another netlist of the layout build
+when it is given as ``GATE_NETLIST``, with ``GATE_DIR`` for their outputs.
 
 ``main`` was chosen because it runs both hosts, both tiers, pins with their
 migrations, a demotion into a reclaimed frame, firewall errors and the
@@ -988,14 +993,30 @@ the policy engine in ``zipf`` and the bank and channel arbiter probes of
      - pass, 48,538 checks, 98,215 cycles
    * - ``make gate-sim``
      - pass, 48,538 checks in 454 to 763 s on the netlist, and the same 51
-       lines as the RTL run
+       lines as the RTL run. Given as ``GATE_NETLIST``, the netlist
+       synthesized under the constraints of the layout flow (364 s), the
+       routed netlist of ``make pnr`` (916 s) and that of an earlier trial
+       run of the flow (504 s) pass in the same way.
    * - ``make gate-reset``
-     - pass. All 19 control outputs are unknown before reset and none is
-       unknown in the 800 cycles after it.
+     - pass on the same four netlists. All 19 control outputs are unknown
+       before reset and none is unknown in the 800 cycles after it, so no
+       control register without reset was found.
    * - ``make equiv-synth``
-     - equivalent, 1,347 s on two threads
+     - equivalent, 996 to 1,347 s on two threads, peak 13.2 GB
    * - ``make equiv-routed``
-     - not run yet, as the layout flow has not written its final netlist
+     - equivalent for the routed netlist of ``make pnr`` (521,203 cells, the
+       flow had already left out the fill and tap cells), 676 s on two
+       threads, peak 13.2 GB. The stages came from a synthesis run under the
+       constraints of the layout flow, which wrote the same netlist as
+       ``make pnr``. The routed netlist of an earlier trial run of the flow
+       was proved too (1,068 s), and so was a placed netlist of that run,
+       written with its 29,384 tap cells, which were dropped (1,203 s).
+
+The routed proof needs about 13 GB. Twice it gave no answer (exit 2), which
+counts as a failure. In the first run the kernel stopped the checker for
+lack of memory on a loaded machine, and the checker started again without
+its hints. The second run was held to 8 GB (``EQUIV_MEMORY=8``), which was
+too little to read the hints. The proof passed once 13 GB were free.
 
 Status
 ------
