@@ -956,7 +956,7 @@ needs over 13 GB of memory.
        was seen.
    * - Equivalence of the synthesized netlist
      - ``make equiv-synth``
-     - eqcheck exits with 0, as described in ``tools/README.rst``.
+     - The equivalence checker exits with 0 (see ``tools/README.rst``).
    * - Equivalence of the routed netlist
      - ``make equiv-routed``
      - The same, for the netlist that ``make pnr`` copies to
