@@ -66,24 +66,26 @@ test-verilator:
 	SIM_COMMAND='$(VERILATOR_RUN)' bash dv/run_tests.sh $(TEST_LIST) $(BUILD_DIR)/verilator
 
 # Line and branch coverage on Verilator
-# One build per file list and top, shared by its tests and compiled JOBS
-# cores at a time, then TEST_JOBS tests at once. Every step runs after a
-# failure too, so that the report is always written. A test may take up to
-# COVERAGE_TIMEOUT seconds under coverage.
+# One build per file list and top, shared by its tests. Builds and tests run
+# in one make pool of JOBS jobs, each test as soon as its build is done, and
+# the report is written after a failure too. A test may take up to
+# COVERAGE_TIMEOUT seconds under coverage. COVERAGE_KNOWN names a list of
+# cover points that may miss, each with its reason; without it every miss fails.
 COVERAGE_DIR = $(BUILD_DIR)/coverage
 COVERAGE_TARGET := 90
-COVERAGE_TIMEOUT ?= 1800
+COVERAGE_TIMEOUT ?= 1200
+COVERAGE_KNOWN ?=
 
 coverage:
-	@rm -rf $(COVERAGE_DIR)/tests
+	@rm -rf $(COVERAGE_DIR)/tests $(COVERAGE_DIR)/runner
 	@status=0; start=$$SECONDS; \
 	bash dv/coverage.sh list $(TEST_LIST) $(COVERAGE_DIR)/coverage.list; \
-	JOBS=$(JOBS) bash dv/coverage.sh build $(COVERAGE_DIR)/coverage.list $(COVERAGE_DIR)/build || status=1; \
-	TEST_JOBS=$(or $(TEST_JOBS),$(JOBS)) TEST_TIMEOUT=$(COVERAGE_TIMEOUT) \
-	  SIM_COMMAND='bash dv/coverage.sh run $(COVERAGE_DIR)/build' \
-	  bash dv/run_tests.sh $(COVERAGE_DIR)/coverage.list $(COVERAGE_DIR)/tests || status=1; \
-	COVERAGE_TARGET=$(COVERAGE_TARGET) bash dv/coverage.sh report $(COVERAGE_DIR)/tests $(COVERAGE_DIR) || status=1; \
-	echo "== coverage: $$((SECONDS - start)) s"; \
+	bash dv/coverage.sh schedule $(COVERAGE_DIR)/coverage.list $(COVERAGE_DIR); \
+	TEST_TIMEOUT=$(COVERAGE_TIMEOUT) $(MAKE) --no-print-directory -k -j $(JOBS) \
+	  -f $(COVERAGE_DIR)/schedule.mk all || status=1; \
+	COVERAGE_TARGET=$(COVERAGE_TARGET) COVERAGE_KNOWN=$(COVERAGE_KNOWN) \
+	  bash dv/coverage.sh report $(COVERAGE_DIR) || status=1; \
+	echo "== coverage: $$((SECONDS - start)) s on $(JOBS) jobs"; \
 	exit $$status
 
 model:

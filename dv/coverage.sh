@@ -3,10 +3,22 @@
 set -euo pipefail
 
 waivers=dv/coverage_waivers.tsv
-gaps=dv/coverage_gaps.tsv
 sizes=dv/coverage_sizes.tsv
 plan=doc/verification_plan.rst
 target=${COVERAGE_TARGET:-90}
+known=${COVERAGE_KNOWN:-}
+
+# GCC's optimizer grows faster than linearly with the length of a function.
+# Verilator splits model functions at split_function statements, but it cannot
+# split a coroutine, and the initial block of the top-level test programs is
+# one coroutine of about 113,000 lines. It took over 20 CPU minutes at -Os and
+# one at -O0, so a file holding a function longer than long_function lines is
+# compiled at -O0. The test programs ran no slower for it.
+split_function=2000
+long_function=20000
+
+VERILATE_OPTIONS=(--cc --exe --main --timing --assert --coverage-line -Wno-fatal
+  --timescale 1ns/1ps)
 
 # Name the build folder of a file list and top
 build_name() {
@@ -28,12 +40,12 @@ rtl_lines() {
 }
 
 # Write the coverage list: the tests of LIST with the plusargs of the size
-# table, the sized tests first, then the larger builds first
+# table, the larger builds first
 # A test whose file list holds no design module, such as a self-test of the
 # testbench on its loopback stand-in, is left out. It measures no line of the
-# design, and its cover points were hit on the stand-in.
+# design, and a cover point hit on the stand-in says nothing of the design.
 make_list() {
-  local list=$1 output=$2 name extra reason files top rest order
+  local list=$1 output=$2 name extra reason files top rest
   local -A extra_of=()
 
   while IFS=$'\t' read -r name extra reason; do
@@ -60,19 +72,123 @@ make_list() {
       echo "left out: ${name#!}, whose file list $files holds no design module" >&2
       continue
     fi
-    order=1
-    [[ -n ${extra_of[${name#!}]:-} ]] && order=0
-    printf '%s\t%s\t%s %s %s %s %s\n' "$order" "${lines[$files]/missing/0}" "$name" "$files" \
+    printf '%s\t%s %s %s %s %s\n' "${lines[$files]/missing/0}" "$name" "$files" \
       "$top" "${rest:-}" "${extra_of[${name#!}]:-}"
-  done <"$list" | sort -s -t $'\t' -k1,1n -k2,2nr | cut -f3 >"$output"
+  done <"$list" | sort -s -t $'\t' -k1,1nr | cut -f2 >"$output"
   echo "coverage list: $(wc -l <"$output") tests, ${#extra_of[@]} of them sized for coverage"
 }
 declare -A lines=()
 
+# Write the make file that builds each file list and top once and runs every
+# test as soon as its build is done
+# Make starts the first target that is ready whenever a job is free, so the
+# builds are listed first, the largest first, and then the tests.
+make_schedule() {
+  local list=$1 output_dir=$2 name files top rest key
+  local -A seen=()
+  local builds=() tests=()
+  output_dir=$(realpath -m "$output_dir")
+  mkdir -p "$output_dir/build"
+
+  # Count the design only, not the testbench
+  printf '`verilator_config\ncoverage_off -file "dv/*"\n' >"$output_dir/build/testbench.vlt"
+
+  {
+    printf '.PHONY: all runtime\n'
+    printf 'runtime:\n\t+@bash dv/coverage.sh runtime %q\n' "$output_dir/build/runtime"
+    while read -r name files top rest; do
+      [[ -z $name || $name == \#* || -z ${top:-} ]] && continue
+      name=${name#!}
+      if [[ -n ${TESTS:-} && " $TESTS " != *" $name "* ]]; then
+        continue
+      fi
+      key=$(build_name "$files" "$top")
+      if [[ -z ${seen[$key]:-} ]]; then
+        seen[$key]=1
+        builds+=("build-$key")
+        printf '.PHONY: build-%s\nbuild-%s: runtime\n\t+@bash dv/coverage.sh build-one %q %q %q\n' \
+          "$key" "$key" "$files" "$top" "$output_dir"
+      fi
+      tests+=("test-$name")
+      printf '.PHONY: test-%s\ntest-%s: build-%s\n\t@bash dv/coverage.sh test-one %q %q %q\n' \
+        "$name" "$name" "$key" "$name" "$list" "$output_dir"
+    done <"$list"
+    printf 'all: %s %s\n' "${builds[*]}" "${tests[*]}"
+  } >"$output_dir/schedule.mk"
+  : >"$output_dir/times.tsv"
+  echo "schedule: ${#builds[@]} builds and ${#tests[@]} tests"
+}
+
+# Run a command, appending its wall and CPU seconds to the times of the run
+timed() {
+  local kind=$1 name=$2 times=$3 status=0 error real user system TIMEFORMAT='%R %U %S'
+  shift 3
+  exec {error}>&2
+  { time "$@" 2>&$error; } 2>"$times.$BASHPID" || status=$?
+  exec {error}>&-
+  read -r real user system <"$times.$BASHPID"
+  rm -f "$times.$BASHPID"
+  add_time "$kind" "$name" "$real" "$user" "$system" "$times"
+  return $status
+}
+
+# Append one line to the times of the run
+add_time() {
+  awk -v OFS='\t' -v kind="$1" -v name="$2" -v real="$3" -v user="$4" -v sys="$5" \
+    'BEGIN { print kind, name, real, user + sys }' >>"$6"
+}
+
+# Compile the runtime library once for every build
+# Every build verilates with the same options, so the objects of the runtime
+# library are the same in each and are copied in rather than compiled again.
+build_runtime() {
+  local dir=$1 start=$SECONDS
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  printf 'module gx_runtime;\n  initial #1 $finish;\nendmodule\n' >"$dir/gx_runtime.sv"
+  if ! verilator "${VERILATE_OPTIONS[@]}" "$dir/gx_runtime.sv" --top-module gx_runtime \
+    -Mdir "$dir/obj" -o simv >"$dir/build.log" 2>&1 ||
+    ! make -C "$dir/obj" -f Vgx_runtime.mk >>"$dir/build.log" 2>&1; then
+    echo "== runtime library FAILED to build, see $dir/build.log"
+    return 1
+  fi
+  echo "== runtime library built in $((SECONDS - start)) s"
+}
+
+# Print the command that compiles a runtime object in a build folder
+runtime_command() {
+  local obj=$1 makefile=$2 object=$3
+  make -C "$obj" -f "$makefile" -n -B "$object" 2>/dev/null | grep -F -- "-o $object" || true
+}
+
+# Write the make file of a build: the generated one, with the files that hold
+# a long function compiled at -O0
+write_build_makefile() {
+  local obj=$1 prefix=$2 file group
+  {
+    echo "include $prefix.mk"
+    for file in $(awk -v limit="$long_function" '
+      FNR == 1 { start = 0 }
+      /^[A-Za-z].*\) \{$/ { start = FNR }
+      /^\}$/ && start { if (FNR - start > limit) print FILENAME; start = 0 }' \
+      "$obj"/"$prefix"_*.cpp "$obj/$prefix.cpp" | sort -u); do
+      file=$(basename "$file" .cpp)
+      # Override the object of the group that includes the file, if any
+      group=$(grep -l "\"$file.cpp\"" "$obj"/"$prefix"_vm_classes*.cpp 2>/dev/null | head -n 1 || true)
+      [[ -n $group ]] && file=$(basename "$group" .cpp)
+      echo "$file.o: override private OPT_FAST := -O0"
+      echo "$file.o: override private VK_PCH_I_FAST := -include ${prefix}__pch.h"
+    done
+  } >"$obj/coverage.mk"
+}
+
 # Verilate one file list and top, then compile it in the make jobserver of
 # the caller
 build_one() {
-  local files=$1 top=$2 dir=$3 vlt=$4 start=$SECONDS
+  local files=$1 top=$2 output_dir=$3 key dir obj object reference start=$SECONDS
+  key=$(build_name "$files" "$top")
+  dir=$output_dir/build/$key
+  obj=$dir/obj
   rm -rf "$dir"
   mkdir -p "$dir"
   echo "== build $top from $files"
@@ -82,14 +198,28 @@ build_one() {
   # Warnings stay in the build log without stopping it, as make lint checks the
   # design and a testbench warning must not cost the coverage of its test.
   # Twelve output groups let the compile of a top spread over the cores.
-  if ! verilator --cc --exe --main --timing --assert --coverage-line -fno-inline -Wno-fatal \
-    --output-groups 12 --timescale 1ns/1ps "$vlt" -f "$files" --top-module "$top" \
-    -Mdir "$dir/obj" -o simv >"$dir/build.log" 2>&1; then
+  if ! timed verilate "$key" "$output_dir/times.tsv" \
+    verilator "${VERILATE_OPTIONS[@]}" -fno-inline --output-groups 12 \
+    --output-split-cfuncs "$split_function" "$output_dir/build/testbench.vlt" -f "$files" \
+    --top-module "$top" -Mdir "$obj" -o simv >"$dir/build.log" 2>&1; then
     echo "   $top from $files FAILED to verilate after $((SECONDS - start)) s, see $dir/build.log"
     grep -m 5 '%Error' "$dir/build.log" | sed 's/^/   /' || true
     return 1
   fi
-  if ! make -C "$dir/obj" -f "V$top.mk" >>"$dir/build.log" 2>&1; then
+  write_build_makefile "$obj" "V$top"
+
+  # Take the runtime objects when they would be compiled the same way
+  for object in "$output_dir"/build/runtime/obj/verilated*.o; do
+    [[ -f $object ]] || continue
+    reference=$(runtime_command "$output_dir/build/runtime/obj" Vgx_runtime.mk "$(basename "$object")")
+    if [[ -n $reference && $reference == "$(runtime_command "$obj" "V$top.mk" "$(basename "$object")")" ]]; then
+      cp -p "$object" "$obj/"
+      touch "$obj/$(basename "$object")"
+    fi
+  done
+
+  if ! timed compile "$key" "$output_dir/times.tsv" \
+    make -C "$obj" -f coverage.mk >>"$dir/build.log" 2>&1; then
     echo "   $top from $files FAILED to compile after $((SECONDS - start)) s, see $dir/build.log"
     grep -m 5 'error' "$dir/build.log" | sed 's/^/   /' || true
     return 1
@@ -98,47 +228,30 @@ build_one() {
   echo "   built $top from $files in $((SECONDS - start)) s"
 }
 
-# Build each file list and top of the list once, the largest first, JOBS
-# cores in all
-build_all() {
-  local list=$1 build_dir=$2 name files top rest key start=$SECONDS
-  local -A seen=()
-  local targets=()
-  build_dir=$(realpath -m "$build_dir")
-  mkdir -p "$build_dir"
-
-  # Count the design only, not the testbench
-  printf '`verilator_config\ncoverage_off -file "dv/*"\n' >"$build_dir/testbench.vlt"
-
-  {
-    echo ".PHONY: all"
-    while read -r name files top rest; do
-      [[ -z $name || $name == \#* || -z ${top:-} ]] && continue
-      name=${name#!}
-      if [[ -n ${TESTS:-} && " $TESTS " != *" $name "* ]]; then
-        continue
-      fi
-      key=$(build_name "$files" "$top")
-      [[ -n ${seen[$key]:-} ]] && continue
-      seen[$key]=1
-      targets+=("$build_dir/$key/built")
-      printf '%s:\n\t+@bash dv/coverage.sh build-one %q %q %q %q\n' "$build_dir/$key/built" \
-        "$files" "$top" "$build_dir/$key" "$build_dir/testbench.vlt"
-    done <"$list"
-    echo "all: ${targets[*]}"
-  } >"$build_dir/builds.mk"
-  echo "== ${#targets[@]} builds, ${JOBS:-2} jobs"
-  if ! make --no-print-directory -k -j "${JOBS:-2}" -f "$build_dir/builds.mk" all; then
-    echo "== builds FAILED after $((SECONDS - start)) s"
-    return 1
+# Run one test of the list through the test runner, into the tests folder
+test_one() {
+  local name=$1 list=$2 output_dir=$3 status=0
+  mkdir -p "$output_dir/runner"
+  TESTS=$name TEST_JOBS=1 SIM_COMMAND="bash dv/coverage.sh run $output_dir" \
+    bash dv/run_tests.sh "$list" "$output_dir/tests" >"$output_dir/runner/$name.log" 2>&1 ||
+    status=$?
+  if [[ -f $output_dir/tests/$name/verdict ]]; then
+    echo "   $name: $(cut -f2 "$output_dir/tests/$name/verdict")"
+  else
+    echo "   $name: FAIL, no verdict, see $output_dir/runner/$name.log"
+    status=1
   fi
-  echo "== builds done in $((SECONDS - start)) s"
+  if [[ -f $output_dir/tests/$name/time ]]; then
+    read -r real user system <"$output_dir/tests/$name/time"
+    add_time run "$name" "$real" "$user" "$system" "$output_dir/times.tsv"
+  fi
+  return $status
 }
 
 # Run one test on its build and keep its data in the test folder
 run_one() {
-  local dir random_init=()
-  dir=$1/$(build_name "$TEST_FILES" "$TEST_TOP")
+  local output_dir=$1 dir random_init=()
+  dir=$output_dir/build/$(build_name "$TEST_FILES" "$TEST_TOP")
   if [[ ! -f $dir/built ]]; then
     echo "error: $TEST_TOP from $TEST_FILES did not build, see $dir/build.log" >&2
     exit 1
@@ -147,9 +260,10 @@ run_one() {
   if [[ -n ${TEST_RANDOM_INIT:-} ]]; then
     random_init=(+verilator+rand+reset+2)
   fi
+  TIMEFORMAT='%R %U %S'
   # shellcheck disable=SC2086
-  exec "$dir/obj/simv" +verilator+seed+"$TEST_SEED" "${random_init[@]}" \
-    +verilator+coverage+file+"$TEST_DIR/coverage.dat" $TEST_ARGS
+  { time "$dir/obj/simv" +verilator+seed+"$TEST_SEED" "${random_init[@]}" \
+    +verilator+coverage+file+"$TEST_DIR/coverage.dat" $TEST_ARGS 2>&3; } 3>&2 2>"$TEST_DIR/time"
 }
 
 # Print the percentage, hits and points of one kind from a summary
@@ -163,16 +277,13 @@ summary_figure() {
   echo "${BASH_REMATCH[1]} ${BASH_REMATCH[2]} ${BASH_REMATCH[3]}"
 }
 
-# Print one figure against the target and the listed gap, and tell if it fails
+# Print one figure against the target, and tell if it fails
 check_figure() {
-  local kind=$1 percent=$2 floor
-  floor=$(awk -v kind="$kind" '$1 == kind { print $2 }' "$gaps")
+  local kind=$1 percent=$2
   if awk -v p="$percent" -v t="$target" 'BEGIN { exit !(p >= t) }'; then
-    echo "$kind: $percent% meets the target of $target%${floor:+, take it off $gaps}"
-  elif [[ -n $floor ]] && awk -v p="$percent" -v f="$floor" 'BEGIN { exit !(p >= f) }'; then
-    echo "$kind: $percent% is below the target of $target%, a known gap listed at $floor%"
+    echo "$kind: $percent% meets the target of $target%"
   else
-    echo "$kind: FAIL, $percent% is below the target of $target%${floor:+ and the listed $floor%}"
+    echo "$kind: FAIL, $percent% is below the target of $target%"
     return 1
   fi
 }
@@ -183,18 +294,80 @@ plan_points() {
     grep -oE '``[a-z_]+\.[a-z0-9_]+``' | tr -d '`' | sort -u
 }
 
+# Check every cover point of the plan against the logs of the tests
+# A point listed in the known file may miss, but a listed point that is hit,
+# or that the plan no longer has, fails, so that the list is kept current.
+check_points() {
+  local points=$1 hit=$2 status=0 point reason count=0 missed=0
+  local -A known_reason=()
+  if [[ -n $known ]]; then
+    if [[ ! -f $known ]]; then
+      echo "error: the list of known misses $known does not exist"
+      return 1
+    fi
+    while IFS=$'\t' read -r point reason; do
+      [[ -z $point || $point == \#* ]] && continue
+      if [[ -z ${reason:-} ]]; then
+        echo "error: $known: $point has no reason"
+        status=1
+      elif ! grep -qxF "$point" <<<"$points"; then
+        echo "cover $point: FAIL, listed in $known but not a cover point of $plan"
+        status=1
+      fi
+      known_reason[$point]=${reason:-}
+    done <"$known"
+  fi
+
+  while read -r point; do
+    if grep -qxF "$point" <<<"$hit"; then
+      count=$((count + 1))
+      if [[ -n ${known_reason[$point]:-} ]]; then
+        echo "cover $point: FAIL, hit but listed as a known miss, take it off $known"
+        status=1
+      fi
+    elif [[ -n ${known_reason[$point]:-} ]]; then
+      missed=$((missed + 1))
+      echo "cover $point: hit by no test, a known miss (${known_reason[$point]})"
+    else
+      echo "cover $point: FAIL, hit by no test"
+      status=1
+    fi
+  done <<<"$points"
+  echo "cover points hit: $count of $(wc -l <<<"$points")${known:+, $missed known misses}"
+  return $status
+}
+
+# Print the wall and CPU seconds of every build and test, the most CPU first
+report_times() {
+  local times=$1
+  [[ -s $times ]] || return 0
+  {
+    printf '%-8s %-52s %8s %8s\n' step name wall_s cpu_s
+    sort -t $'\t' -k4,4gr "$times" | awk -F '\t' '{ printf "%-8s %-52s %8.1f %8.1f\n", $1, $2, $3, $4 }'
+    awk -F '\t' '{ cpu[$1] += $4; all += $4 }
+      END { printf "CPU seconds: verilate %.0f, compile %.0f, run %.0f, all %.0f\n",
+        cpu["verilate"], cpu["compile"], cpu["run"], all }' "$times"
+  } >"$(dirname "$times")/times.txt"
+  tail -n 1 "$(dirname "$times")/times.txt"
+}
+
 # Merge the data of every test and check it against the target
 # A test that failed or wrote no data fails the report, except a listed
 # known issue, whose data is merged when it ran to its end.
 report() {
-  local test_dir=$1 output_dir=$2 status=0 name dir summary verdict
+  local output_dir=$1 test_dir=$1/tests status=0 name dir summary verdict
   local data=() logs=()
   rm -rf "$output_dir/annotated" "$output_dir/files"
   mkdir -p "$output_dir/files"
 
-  # Take the data of the tests
-  for dir in "$test_dir"/*/; do
-    name=$(basename "$dir")
+  # Take the data of the tests of the list
+  while read -r name _; do
+    [[ -z $name || $name == \#* ]] && continue
+    name=${name#!}
+    if [[ -n ${TESTS:-} && " $TESTS " != *" $name "* ]]; then
+      continue
+    fi
+    dir=$test_dir/$name
     verdict=$(cut -f1 "$dir/verdict" 2>/dev/null || echo none)
     if [[ $verdict != pass && $verdict != known ]]; then
       echo "error: $name did not pass under coverage ($verdict), see $dir/run.log"
@@ -212,7 +385,7 @@ report() {
       "$dir/coverage.dat" >"$dir/coverage_merged.dat"
     data+=("$dir/coverage_merged.dat")
     logs+=("$dir/run.log")
-  done
+  done <"$output_dir/coverage.list"
   if [[ ${#data[@]} -eq 0 ]]; then
     echo "error: no coverage data in $test_dir" >&2
     return 1
@@ -293,35 +466,31 @@ report() {
   check_figure branch "$bp" || status=1
 
   # Check every cover point of the plan on the same tests
-  local point hit points count=0
+  local points hit
   points=$(plan_points)
   if [[ -z $points ]]; then
     echo "error: no cover points found in $plan" >&2
     return 1
   fi
   hit=$(sed -n 's/^cover \([^:]*\): [0-9]*$/\1/p' "${logs[@]}" | sort -u)
-  while read -r point; do
-    if grep -qxF "$point" <<<"$hit"; then
-      count=$((count + 1))
-    else
-      echo "cover $point: FAIL, hit by no test"
-      status=1
-    fi
-  done <<<"$points"
-  echo "cover points hit: $count of $(wc -l <<<"$points")"
+  check_points "$points" "$hit" || status=1
 
-  echo "report: $output_dir/summary.txt, annotated sources in $output_dir/annotated"
+  report_times "$output_dir/times.tsv"
+  echo "report: $output_dir/summary.txt, times in $output_dir/times.txt," \
+    "annotated sources in $output_dir/annotated"
   return $status
 }
 
 case ${1:-} in
   list) make_list "$2" "$3" ;;
-  build) build_all "$2" "$3" ;;
-  build-one) build_one "$2" "$3" "$4" "$5" ;;
+  schedule) make_schedule "$2" "$3" ;;
+  runtime) build_runtime "$2" ;;
+  build-one) build_one "$2" "$3" "$4" ;;
+  test-one) test_one "$2" "$3" "$4" ;;
   run) run_one "$2" ;;
-  report) report "$2" "$3" ;;
+  report) report "$2" ;;
   *)
-    echo "usage: $0 list LIST OUTPUT | build LIST BUILD_DIR | run BUILD_DIR | report TEST_DIR OUTPUT_DIR" >&2
+    echo "usage: $0 list LIST OUTPUT | schedule LIST OUTPUT_DIR | report OUTPUT_DIR" >&2
     exit 2
     ;;
 esac
