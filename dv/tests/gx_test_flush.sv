@@ -15,6 +15,7 @@ module gx_test_flush;
   localparam int unsigned HOSTS = TB_HOSTS;
   localparam longint unsigned PAGES = 32;
   localparam int unsigned CREDIT_TIMEOUT_CYCLES = 2_000;
+  int unsigned flush_traffic = 2_000;
 
   setup_t setup;
 
@@ -44,7 +45,7 @@ module gx_test_flush;
     logic [31:0] data;
     longint unsigned pulses;
     note($sformatf("flush of host %0d alone", host));
-    for (int other = 0; other < HOSTS; other++) traffic(other, 2_000);
+    for (int other = 0; other < HOSTS; other++) traffic(other, flush_traffic);
     env.cycles(400 + 50 * host);
     host_ctl[host].random_left = 0;
     host_ctl[host].flush = 1'b1;
@@ -200,6 +201,7 @@ module gx_test_flush;
   endtask
 
   task automatic run();
+    void'($value$plusargs("flush_traffic=%d", flush_traffic));
     env.cycles(1);
     setup = default_setup(HOSTS, PAGES);
     setup.credit_timeout = CREDIT_TIMEOUT_CYCLES;

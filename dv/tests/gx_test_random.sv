@@ -16,6 +16,7 @@ module gx_test_random;
   localparam longint unsigned PAGES = 32;
   localparam longint unsigned COMMAND_PAGES = 12;
   localparam int unsigned PHASES = 4;
+  int unsigned phase_requests = 1_500;
 
   setup_t setup;
   bit pinned[longint unsigned];
@@ -127,7 +128,7 @@ module gx_test_random;
       host_ctl[host].region_lines.delete();
       host_ctl[host].add_region(host_line(host, 0, 0), PAGES * GX_LINES_PER_PAGE);
       host_ctl[host].add_region(host_line(host, $urandom_range(COMMAND_PAGES - 1), 0), 4);
-      host_ctl[host].start_random(1_500, $urandom_range(90, 10), $urandom_range(80, 20));
+      host_ctl[host].start_random(phase_requests, $urandom_range(90, 10), $urandom_range(80, 20));
     end
     note($sformatf("phase %0d drawn", phase));
   endtask
@@ -155,6 +156,7 @@ module gx_test_random;
   endtask
 
   task automatic run();
+    void'($value$plusargs("phase_requests=%d", phase_requests));
     env.cycles(1);
     setup = add_sweep(default_setup(HOSTS, PAGES), HOSTS);
     setup.near_frames = 128;
