@@ -70,7 +70,7 @@ test-verilator:
 # in one make pool of JOBS jobs, each test as soon as its build is done, and
 # the report is written after a failure too. A test may take up to
 # COVERAGE_TIMEOUT seconds under coverage. COVERAGE_KNOWN names a list of
-# cover points that may miss, each with its reason; without it every miss fails.
+# known misses, each with its reason; without it every miss fails.
 COVERAGE_DIR = $(BUILD_DIR)/coverage
 COVERAGE_TARGET := 90
 COVERAGE_TIMEOUT ?= 1200

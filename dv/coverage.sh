@@ -4,46 +4,31 @@ set -euo pipefail
 
 waivers=dv/coverage_waivers.tsv
 sizes=dv/coverage_sizes.tsv
+recorded=dv/coverage_times.tsv
 plan=doc/verification_plan.rst
 target=${COVERAGE_TARGET:-90}
 known=${COVERAGE_KNOWN:-}
 
-# GCC's optimizer grows faster than linearly with the length of a function.
-# Verilator splits model functions at split_function statements, but it cannot
-# split a coroutine, and the initial block of the top-level test programs is
-# one coroutine of about 113,000 lines. It took over 20 CPU minutes at -Os and
-# one at -O0, so a file holding a function longer than long_function lines is
-# compiled at -O0. The test programs ran no slower for it.
+# Builds are compiled at -O1, which took a third less time than -Os and ran
+# as fast. GCC's optimizer grows faster than linearly with the length of a
+# function. Verilator splits model functions at split_function statements, but
+# it cannot split a coroutine, and the initial block of the top-level test
+# programs is one coroutine of about 113,000 lines. It took over 20 CPU minutes
+# at -Os and one at -O0, so a file holding a function longer than long_function
+# lines is compiled at -O0. The test programs ran no slower for it.
+optimization=-O1
 split_function=2000
 long_function=20000
 
-VERILATE_OPTIONS=(--cc --exe --main --timing --assert --coverage-line -Wno-fatal
-  --timescale 1ns/1ps)
+VERILATE_OPTIONS=(--cc --exe --timing --assert --coverage-line -Wno-fatal
+  --timescale 1ns/1ps dv/coverage_main.cpp)
 
 # Name the build folder of a file list and top
 build_name() {
   printf '%s.%s' "${1//\//_}" "$2"
 }
 
-# Count the lines of design modules behind a file list, nested lists included
-rtl_lines() {
-  local list=$1 entry rest total=0 count
-  while read -r entry rest; do
-    case $entry in
-      "" | \#* | //*) ;;
-      -f) count=$(rtl_lines "$rest") total=$((total + count)) ;;
-      -* | rtl/gx_pkg.sv) ;;
-      rtl/*) [[ -f $entry ]] && total=$((total + $(wc -l <"$entry"))) ;;
-    esac
-  done <"$list"
-  echo "$total"
-}
-
-# Write the coverage list: the tests of LIST with the plusargs of the size
-# table, the larger builds first
-# A test whose file list holds no design module, such as a self-test of the
-# testbench on its loopback stand-in, is left out. It measures no line of the
-# design, and a cover point hit on the stand-in says nothing of the design.
+# Write the coverage list: the tests of LIST with the plusargs of the size table
 make_list() {
   local list=$1 output=$2 name extra reason files top rest
   local -A extra_of=()
@@ -65,24 +50,27 @@ make_list() {
   mkdir -p "$(dirname "$output")"
   while read -r name files top rest; do
     [[ -z $name || $name == \#* ]] && continue
-    if [[ -z ${lines[$files]:-} ]]; then
-      lines[$files]=$([[ -f $files ]] && rtl_lines "$files" || echo missing)
-    fi
-    if [[ ${lines[$files]} == 0 ]]; then
-      echo "left out: ${name#!}, whose file list $files holds no design module" >&2
-      continue
-    fi
-    printf '%s\t%s %s %s %s %s\n' "${lines[$files]/missing/0}" "$name" "$files" \
-      "$top" "${rest:-}" "${extra_of[${name#!}]:-}"
-  done <"$list" | sort -s -t $'\t' -k1,1nr | cut -f2 >"$output"
+    printf '%s %s %s %s %s\n' "$name" "$files" "$top" "${rest:-}" "${extra_of[${name#!}]:-}"
+  done <"$list" >"$output"
   echo "coverage list: $(wc -l <"$output") tests, ${#extra_of[@]} of them sized for coverage"
 }
-declare -A lines=()
+
+# Print the CPU seconds that the recorded times give a step, or a large
+# number for a step never measured
+recorded_cpu() {
+  if [[ ! -f $recorded ]]; then
+    echo 1e9
+    return
+  fi
+  awk -F '\t' -v step="$1" -v name="$2" '
+    $1 == step && $2 == name { cpu = $4 } END { print (cpu == "" ? 1e9 : cpu) }' "$recorded"
+}
 
 # Write the make file that builds each file list and top once and runs every
 # test as soon as its build is done
 # Make starts the first target that is ready whenever a job is free, so the
-# builds are listed first, the largest first, and then the tests.
+# builds are listed first and then the tests, each the longest first by the
+# recorded times.
 make_schedule() {
   local list=$1 output_dir=$2 name files top rest key
   local -A seen=()
@@ -105,15 +93,18 @@ make_schedule() {
       key=$(build_name "$files" "$top")
       if [[ -z ${seen[$key]:-} ]]; then
         seen[$key]=1
-        builds+=("build-$key")
+        builds+=("$(recorded_cpu compile "$key") build-$key")
         printf '.PHONY: build-%s\nbuild-%s: runtime\n\t+@bash dv/coverage.sh build-one %q %q %q\n' \
           "$key" "$key" "$files" "$top" "$output_dir"
       fi
-      tests+=("test-$name")
+      tests+=("$(recorded_cpu run "$name") test-$name")
       printf '.PHONY: test-%s\ntest-%s: build-%s\n\t@bash dv/coverage.sh test-one %q %q %q\n' \
         "$name" "$name" "$key" "$name" "$list" "$output_dir"
     done <"$list"
-    printf 'all: %s %s\n' "${builds[*]}" "${tests[*]}"
+    printf 'all:'
+    printf '%s\n' "${builds[@]}" | sort -s -k1,1gr | awk '{ printf " %s", $2 }'
+    printf '%s\n' "${tests[@]}" | sort -s -k1,1gr | awk '{ printf " %s", $2 }'
+    printf '\n'
   } >"$output_dir/schedule.mk"
   : >"$output_dir/times.tsv"
   echo "schedule: ${#builds[@]} builds and ${#tests[@]} tests"
@@ -148,6 +139,7 @@ build_runtime() {
   printf 'module gx_runtime;\n  initial #1 $finish;\nendmodule\n' >"$dir/gx_runtime.sv"
   if ! verilator "${VERILATE_OPTIONS[@]}" "$dir/gx_runtime.sv" --top-module gx_runtime \
     -Mdir "$dir/obj" -o simv >"$dir/build.log" 2>&1 ||
+    ! write_model_header "$dir/obj" Vgx_runtime ||
     ! make -C "$dir/obj" -f Vgx_runtime.mk >>"$dir/build.log" 2>&1; then
     echo "== runtime library FAILED to build, see $dir/build.log"
     return 1
@@ -159,6 +151,11 @@ build_runtime() {
 runtime_command() {
   local obj=$1 makefile=$2 object=$3
   make -C "$obj" -f "$makefile" -n -B "$object" 2>/dev/null | grep -F -- "-o $object" || true
+}
+
+# Name the model class for the simulation loop of dv/coverage_main.cpp
+write_model_header() {
+  printf '#include "%s.h"\nusing CoverageModel = %s;\n' "$2" "$2" >"$1/coverage_model.h"
 }
 
 # Write the make file of a build: the generated one, with the files that hold
@@ -207,6 +204,7 @@ build_one() {
     return 1
   fi
   write_build_makefile "$obj" "V$top"
+  write_model_header "$obj" "V$top"
 
   # Take the runtime objects when they would be compiled the same way
   for object in "$output_dir"/build/runtime/obj/verilated*.o; do
@@ -219,7 +217,7 @@ build_one() {
   done
 
   if ! timed compile "$key" "$output_dir/times.tsv" \
-    make -C "$obj" -f coverage.mk >>"$dir/build.log" 2>&1; then
+    make -C "$obj" -f coverage.mk OPT_FAST="$optimization" >>"$dir/build.log" 2>&1; then
     echo "   $top from $files FAILED to compile after $((SECONDS - start)) s, see $dir/build.log"
     grep -m 5 'error' "$dir/build.log" | sed 's/^/   /' || true
     return 1
@@ -294,40 +292,56 @@ plan_points() {
     grep -oE '``[a-z_]+\.[a-z0-9_]+``' | tr -d '`' | sort -u
 }
 
-# Check every cover point of the plan against the logs of the tests
-# A point listed in the known file may miss, but a listed point that is hit,
-# or that the plan no longer has, fails, so that the list is kept current.
-check_points() {
-  local points=$1 hit=$2 status=0 point reason count=0 missed=0
-  local -A known_reason=()
-  if [[ -n $known ]]; then
-    if [[ ! -f $known ]]; then
-      echo "error: the list of known misses $known does not exist"
-      return 1
-    fi
-    while IFS=$'\t' read -r point reason; do
-      [[ -z $point || $point == \#* ]] && continue
-      if [[ -z ${reason:-} ]]; then
-        echo "error: $known: $point has no reason"
-        status=1
-      elif ! grep -qxF "$point" <<<"$points"; then
-        echo "cover $point: FAIL, listed in $known but not a cover point of $plan"
-        status=1
-      fi
-      known_reason[$point]=${reason:-}
-    done <"$known"
+# Read the known misses: cover points that may be missed and tests that may
+# fail under coverage, each with its reason
+declare -A known_cover=() known_test=()
+read_known() {
+  local kind name reason status=0
+  [[ -n $known ]] || return 0
+  if [[ ! -f $known ]]; then
+    echo "error: the list of known misses $known does not exist"
+    return 1
   fi
+  while IFS=$'\t' read -r kind name reason; do
+    [[ -z $kind || $kind == \#* ]] && continue
+    if [[ -z ${name:-} || -z ${reason:-} ]]; then
+      echo "error: $known: $kind ${name:-} needs a name and a reason"
+      status=1
+      continue
+    fi
+    case $kind in
+      cover) known_cover[$name]=$reason ;;
+      test) known_test[$name]=$reason ;;
+      *)
+        echo "error: $known: unknown kind $kind"
+        status=1
+        ;;
+    esac
+  done <"$known"
+  return $status
+}
 
+# Check every cover point of the plan against the logs of the tests
+# A listed point may miss, but a listed point that is hit, or that the plan
+# no longer has, fails, so that the list is kept current.
+check_points() {
+  local points=$1 hit=$2 status=0 point count=0 missed=0
+  for point in "${!known_cover[@]}"; do
+    if ! grep -qxF "$point" <<<"$points"; then
+      echo "cover $point: FAIL, listed in $known but not a cover point of $plan"
+      status=1
+    fi
+  done
   while read -r point; do
     if grep -qxF "$point" <<<"$hit"; then
       count=$((count + 1))
-      if [[ -n ${known_reason[$point]:-} ]]; then
+      if [[ -n ${known_cover[$point]:-} ]]; then
         echo "cover $point: FAIL, hit but listed as a known miss, take it off $known"
         status=1
       fi
-    elif [[ -n ${known_reason[$point]:-} ]]; then
+    elif [[ -n ${known_cover[$point]:-} ]]; then
       missed=$((missed + 1))
-      echo "cover $point: hit by no test, a known miss (${known_reason[$point]})"
+      echo "cover $point: hit by no test, a known miss (${known_cover[$point]})"
     else
       echo "cover $point: FAIL, hit by no test"
       status=1
@@ -352,15 +366,25 @@ report_times() {
 }
 
 # Merge the data of every test and check it against the target
-# A test that failed or wrote no data fails the report, except a listed
-# known issue, whose data is merged when it ran to its end.
+# The data of every test that ran to its summary line is merged, so that the
+# figures are complete, but a test that failed fails the report. A test marked
+# as a known issue in the test list, or listed in the known misses, may fail
+# its checks, but it must still run to its end.
 report() {
-  local output_dir=$1 test_dir=$1/tests status=0 name dir summary verdict
+  local output_dir=$1 test_dir=$1/tests status=0 name dir summary verdict listed
   local data=() logs=()
   rm -rf "$output_dir/annotated" "$output_dir/files"
   mkdir -p "$output_dir/files"
+  read_known || status=1
 
   # Take the data of the tests of the list
+  for name in "${!known_test[@]}"; do
+    if ! awk -v name="$name" '$1 == name || $1 == "!" name { found = 1 } END { exit !found }' \
+      "$output_dir/coverage.list"; then
+      echo "error: $known lists $name, which is not a test of the list"
+      status=1
+    fi
+  done
   while read -r name _; do
     [[ -z $name || $name == \#* ]] && continue
     name=${name#!}
@@ -369,8 +393,18 @@ report() {
     fi
     dir=$test_dir/$name
     verdict=$(cut -f1 "$dir/verdict" 2>/dev/null || echo none)
-    if [[ $verdict != pass && $verdict != known ]]; then
+    listed=${known_test[$name]:-}
+    if [[ $verdict == pass && -n $listed ]]; then
+      echo "error: $name passes but is listed as a known failure, take it off $known"
+      status=1
+    elif [[ $verdict == fail && -n $listed ]]; then
+      echo "$name: fails under coverage, a known failure ($listed)"
+    elif [[ $verdict != pass && $verdict != known ]]; then
       echo "error: $name did not pass under coverage ($verdict), see $dir/run.log"
+      status=1
+    fi
+    if ! grep -qE '^[0-9]+ passed, [0-9]+ failed' "$dir/run.log" 2>/dev/null; then
+      echo "error: $name did not run to its end, see $dir/run.log"
       status=1
       continue
     fi
