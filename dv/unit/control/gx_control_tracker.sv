@@ -18,10 +18,11 @@ module gx_control_tracker
     output logic          [          5:0] cand_data_index,
     output gx_hot_entry_t                 cand_data,
 
-    // Entry removal
+    // Entry removal, and its confirmation
     input logic forget_valid,
     input logic [GX_HOST_W-1:0] forget_host,
     input logic [GX_POOL_PAGE_W-1:0] forget_page,
+    output logic forget_done,
 
     // Histograms and drops
     output logic [CFG.hosts-1:0][GX_HIST_BINS-1:0][GX_HIST_W-1:0] hist,
@@ -37,6 +38,23 @@ module gx_control_tracker
   logic [2:0] drops;
   int unsigned hist_delay;
 
+  // Cycles between a forget and the removal of its page. With 0 a read made
+  // in the cycle of the forget still returns the page, as in the tracker.
+  int unsigned forget_lag;
+
+  // Pages put since their last removal
+  bit offered[logic [GX_POOL_PAGE_W-1:0]];
+
+  typedef struct {
+    int unsigned host;
+    logic [GX_POOL_PAGE_W-1:0] page;
+    longint unsigned due;
+  } removal_t;
+
+  removal_t removals[$];
+  longint unsigned confirms[$];
+  longint unsigned ticks;
+
   logic read_valid;
   logic [GX_HOST_W-1:0] read_host;
   logic [5:0] read_index;
@@ -45,6 +63,7 @@ module gx_control_tracker
   initial begin
     drops = '0;
     hist_delay = 6;
+    forget_lag = 0;
     for (int host = 0; host < HOSTS; host++) begin
       for (int index = 0; index < CANDIDATES; index++) begin
         entries[host][index] = '0;
@@ -64,6 +83,7 @@ module gx_control_tracker
         entries[host][index] = '0;
       end
     end
+    offered.delete();
   endtask
 
   // Place a candidate
@@ -72,6 +92,7 @@ module gx_control_tracker
     entries[host][index].valid = 1'b1;
     entries[host][index].page  = page;
     entries[host][index].count = GX_SKETCH_W'(count);
+    offered[page] = 1'b1;
   endtask
 
   // Find the candidate holding a page
@@ -84,7 +105,20 @@ module gx_control_tracker
     return -1;
   endfunction
 
+  // Remove every entry of a host that holds a page
+  task automatic remove(input int unsigned host, input logic [GX_POOL_PAGE_W-1:0] page);
+    for (int index = 0; index < CANDIDATES; index++) begin
+      if (entries[host][index].valid && entries[host][index].page == page) begin
+        entries[host][index].valid = 1'b0;
+      end
+    end
+    offered.delete(page);
+  endtask
+
   // Return reads two cycles later, with the entry as it was when read
+  // A read takes the entry before the removals due at the same edge. A forget
+  // is confirmed in the cycle after the last read that could return its page
+  // reaches the policy engine.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid <= 1'b0;
@@ -92,6 +126,10 @@ module gx_control_tracker
       cand_data <= '0;
       cand_data_host <= '0;
       cand_data_index <= '0;
+      forget_done <= 1'b0;
+      removals.delete();
+      confirms.delete();
+      ticks = 0;
     end else begin
       read_valid <= cand_read_valid;
       read_host  <= cand_read_host;
@@ -103,17 +141,21 @@ module gx_control_tracker
       cand_data_host <= read_host;
       cand_data_index <= read_index;
       cand_data <= read_valid ? read_entry : '0;
-    end
-  end
 
-  // Forget a page
-  always @(posedge clk) begin
-    if (rst_n && forget_valid) begin
-      int index;
-      index = find(32'(forget_host), forget_page);
-      if (index >= 0) begin
-        entries[forget_host][index].valid = 1'b0;
+      if (forget_valid) begin
+        removals.push_back('{32'(forget_host), forget_page, ticks + longint'(forget_lag)});
+        confirms.push_back(ticks + longint'(forget_lag) + 1);
       end
+      while (removals.size() > 0 && removals[0].due <= ticks) begin
+        removal_t removal;
+        removal = removals.pop_front();
+        remove(removal.host, removal.page);
+      end
+      forget_done <= confirms.size() > 0 && confirms[0] == ticks;
+      if (confirms.size() > 0 && confirms[0] == ticks) begin
+        void'(confirms.pop_front());
+      end
+      ticks++;
     end
   end
 

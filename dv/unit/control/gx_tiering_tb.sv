@@ -414,20 +414,28 @@ module gx_tiering_tb;
     end
   end
 
-  // End a held migration now
-  task automatic release_page(input page_t page, input gx_mdone_status_e status);
+  // End a held migration in a chosen cycle
+  // The engine shows the end in that cycle, and the block takes it at the
+  // next edge.
+  task automatic release_page_at(input page_t page, input gx_mdone_status_e status,
+                                 input longint unsigned due);
     bit found;
     found = 1'b0;
     engine_hold_page.delete(page);
     foreach (running[index]) begin
       if (!found && running[index].request.page == page) begin
         running[index].held = 1'b0;
-        running[index].due = cycle;
+        running[index].due = due;
         running[index].status = status;
         found = 1'b1;
       end
     end
     check(found, $sformatf("page %0d has a migration to release", page));
+  endtask
+
+  // End a held migration now
+  task automatic release_page(input page_t page, input gx_mdone_status_e status);
+    release_page_at(page, status, cycle);
   endtask
 
   task automatic release_all(input gx_mdone_status_e status);
@@ -468,6 +476,7 @@ module gx_tiering_tb;
   bit m_pinned[page_t];
   flight_t m_flight[page_t];
   int unsigned m_taken[page_t];
+  longint unsigned m_promoted[page_t];
   int unsigned m_read_count[page_t];
   int unsigned m_read_host[page_t];
   quota_t m_quota_sent[int unsigned];
@@ -603,6 +612,13 @@ module gx_tiering_tb;
           ));
     check(!m_flight.exists(request.page), $sformatf(
           "promoted page %0d is not in flight", request.page));
+    check(!m_promoted.exists(request.page) || u_tracker.offered.exists(request.page), $sformatf(
+          "page %0d is promoted again after its promotion ended in cycle %0d",
+          request.page,
+          m_promoted.exists(
+              request.page
+          ) ? m_promoted[request.page] : 0
+          ));
     check(m_budget_left[host] >= 1, $sformatf("host %0d has budget for a promotion", host));
     check(headroom_of(host, free_recent()) >= 1, $sformatf(
           "host %0d has headroom for a promotion (O %0d N %0d C %0d)",
@@ -788,6 +804,14 @@ module gx_tiering_tb;
             (mdone.status == GX_MDONE_ABORTED || mdone.status == GX_MDONE_REFUSED)) begin
           m_pinned.delete(mdone.page);
         end
+        // A page is near after its promotion, until a demotion commits
+        if (mdone.reason == GX_MREQ_PROMOTE &&
+            (mdone.status == GX_MDONE_COMMITTED || mdone.status == GX_MDONE_IN_PLACE)) begin
+          m_promoted[mdone.page] = cycle;
+        end
+        if (mdone.dst_tier == GX_TIER_FAR && mdone.status == GX_MDONE_COMMITTED) begin
+          m_promoted.delete(mdone.page);
+        end
         if (mdone.reason == GX_MREQ_PROMOTE) begin
           forget_t expected;
           expected.host  = host;
@@ -825,6 +849,7 @@ module gx_tiering_tb;
     m_pinned.delete();
     m_flight.delete();
     m_taken.delete();
+    m_promoted.delete();
     m_read_count.delete();
     m_read_host.delete();
     m_quota_sent.delete();
@@ -1053,6 +1078,17 @@ module gx_tiering_tb;
     foreach (requests[index]) begin
       if (requests[index].request.reason == reason && 32'(requests[index].request.host) == host &&
           (!automatic_only || requests[index].automatic_move)) begin
+        total++;
+      end
+    end
+    return total;
+  endfunction
+
+  function automatic int unsigned count_page_requests(page_t page, gx_mreq_reason_e reason);
+    int unsigned total;
+    total = 0;
+    foreach (requests[index]) begin
+      if (requests[index].request.page == page && requests[index].request.reason == reason) begin
         total++;
       end
     end
@@ -1795,6 +1831,85 @@ module gx_tiering_tb;
     check_forgets("settle");
   endtask
 
+  // A candidate read that meets the end of its page's promotion
+  // One page of host 7 sits in entry 9 while its promotion is held. The end
+  // is timed from the read of entry 8, which the walk makes 8 cycles before
+  // that of entry 9, so that the block takes it from four cycles before to
+  // two cycles after the read of the page. The sweep repeats for removals
+  // that lag the forget by 0 to 2 cycles.
+  task automatic test_forget_window();
+    localparam int unsigned HOST = 7;
+    localparam int unsigned ENTRY = 9;
+    int unsigned trial;
+    $display("[%0d] test: candidate reads around the end of a promotion", cycle);
+    run_quota(HOST, 0, 64, 40);
+    shape_histogram(HOST, 0, headroom_of(HOST, free_now()));
+    advance_epoch("forget window");
+    clear_counts();
+    set_policy(PROMOTE);
+    trial = 0;
+    for (int lag = 0; lag <= 2; lag++) begin
+      u_tracker.forget_lag = lag;
+      for (int offset = -(lag + 2); offset <= 2; offset++) begin
+        page_t page;
+        longint unsigned read_cycle;
+        longint unsigned done_cycle;
+        int unsigned waited;
+        bit stale;
+        page = page_of(HOST, 100 + trial);
+        trial++;
+
+        // Promote the page and hold its migration
+        engine_hold_page[page] = 1'b1;
+        u_tracker.put(HOST, ENTRY, page, 5000);
+        wait_request(page, GX_MREQ_PROMOTE, 2000, $sformatf("lag %0d offset %0d", lag, offset));
+
+        // Find the read of the entry before, then end the migration
+        waited = 0;
+        do begin
+          @(posedge clk);
+          waited++;
+        end while (!(cand_read_valid && 32'(cand_read_host) == HOST &&
+                     32'(cand_read_index) == ENTRY - 1) && waited < 2000);
+        read_cycle = cycle + 8;
+        done_cycle = longint'(longint'(read_cycle) + offset);
+        release_page_at(page, GX_MDONE_COMMITTED, done_cycle - 1);
+
+        // Check that the read came as planned, and what it returned
+        while (cycle < read_cycle) begin
+          @(posedge clk);
+        end
+        check(cand_read_valid && 32'(cand_read_host) == HOST && 32'(cand_read_index) == ENTRY,
+              $sformatf("lag %0d offset %0d: entry %0d read in cycle %0d", lag, offset, ENTRY,
+                        read_cycle));
+        repeat (2) @(posedge clk);
+        stale = longint'(read_cycle) <= longint'(done_cycle) + lag;
+        check(cand_data_valid && cand_data.valid == stale && (!stale || cand_data.page == page),
+              $sformatf("lag %0d offset %0d: the read %s the page", lag, offset,
+                        stale ? "returns" : "misses"));
+
+        // Leave time for a second promotion
+        repeat (700) @(posedge clk);
+        check(count_page_requests(page, GX_MREQ_PROMOTE) == 1, $sformatf(
+              "lag %0d offset %0d: page %0d promoted once (%0d requests)",
+              lag,
+              offset,
+              page,
+              count_page_requests(
+                  page, GX_MREQ_PROMOTE
+              )
+              ));
+      end
+    end
+    set_policy(0);
+    wait_engine_idle(2000);
+    u_tracker.forget_lag = 0;
+    check(m_occupancy[HOST] == longint'(trial), $sformatf(
+          "host %0d holds the %0d promoted pages (%0d)", HOST, trial, m_occupancy[HOST]));
+    check_forgets("forget window");
+    check_status("forget window", 1'b1);
+  endtask
+
   // Random traffic with every request checked by the model
   task automatic random_quotas();
     longint unsigned reserve_left;
@@ -2024,6 +2139,8 @@ module gx_tiering_tb;
     test_take_races();
     reset_block();
     test_settle();
+    reset_block();
+    test_forget_window();
     reset_block();
     test_random();
     test_reset_in_traffic();
