@@ -20,10 +20,11 @@ module gx_hot_tracker
     output logic [GX_HOST_W-1:0] cand_data_host,
     output logic [5:0] cand_data_index,
     output gx_hot_entry_t cand_data,
-    // Entry removal after a promotion ends
+    // Entry removal after a promotion ends, and its confirmation
     input logic forget_valid,
     input logic [GX_HOST_W-1:0] forget_host,
     input logic [GX_POOL_PAGE_W-1:0] forget_page,
+    output logic forget_done,
     // Histograms of the finished epoch, and samples dropped this cycle
     output logic [CFG.hosts-1:0][GX_HIST_BINS-1:0][GX_HIST_W-1:0] hist,
     output logic [2:0] sample_drops
@@ -116,6 +117,7 @@ module gx_hot_tracker
   logic [HOST_INDEX_W-1:0] forget_held_host;
   logic [GX_POOL_PAGE_W-1:0] forget_held_page;
   logic [ENTRIES-1:0] forget_match;
+  logic forget_seen;
 
   // Reads
   logic read_held;
@@ -321,6 +323,21 @@ module gx_hot_tracker
     for (int i = 0; i < ENTRIES; i++) begin
       forget_match[i] = forget_held && entry_valid[forget_held_host][i] &&
           entry_page[forget_held_host][i] == forget_held_page;
+    end
+  end
+
+  // Confirm each removal once no read can return the page
+  // The entry is cleared at the end of the cycle after the forget. A read
+  // takes its entry a cycle after the request and answers a cycle later, so
+  // the last answer that can hold the page comes two cycles after the forget,
+  // together with the confirmation.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forget_seen <= 1'b0;
+      forget_done <= 1'b0;
+    end else begin
+      forget_seen <= forget_valid;
+      forget_done <= forget_seen;
     end
   end
 

@@ -90,7 +90,7 @@ module gx_control_tracker
   task automatic put(input int unsigned host, input int unsigned index,
                      input logic [GX_POOL_PAGE_W-1:0] page, input int unsigned count);
     entries[host][index].valid = 1'b1;
-    entries[host][index].page  = page;
+    entries[host][index].page = page;
     entries[host][index].count = GX_SKETCH_W'(count);
     offered[page] = 1'b1;
   endtask

@@ -139,6 +139,7 @@ module gx_tiering_tb;
   logic forget_valid;
   logic [GX_HOST_W-1:0] forget_host;
   logic [GX_POOL_PAGE_W-1:0] forget_page;
+  logic forget_done;
   logic [CFG.hosts-1:0][GX_HIST_BINS-1:0][GX_HIST_W-1:0] hist;
   logic [2:0] sample_drops;
   logic [CFG.hosts-1:0] cold_valid;
@@ -219,6 +220,7 @@ module gx_tiering_tb;
       .forget_valid(forget_valid),
       .forget_host(forget_host),
       .forget_page(forget_page),
+      .forget_done(forget_done),
       .hist(hist),
       .cold_valid(cold_valid),
       .cold_head(cold_head),
@@ -246,6 +248,7 @@ module gx_tiering_tb;
       .forget_valid(forget_valid),
       .forget_host(forget_host),
       .forget_page(forget_page),
+      .forget_done(forget_done),
       .hist(hist),
       .sample_drops(sample_drops)
   );
@@ -1880,13 +1883,14 @@ module gx_tiering_tb;
           @(posedge clk);
         end
         check(cand_read_valid && 32'(cand_read_host) == HOST && 32'(cand_read_index) == ENTRY,
-              $sformatf("lag %0d offset %0d: entry %0d read in cycle %0d", lag, offset, ENTRY,
-                        read_cycle));
+              $sformatf(
+              "lag %0d offset %0d: entry %0d read in cycle %0d", lag, offset, ENTRY, read_cycle));
         repeat (2) @(posedge clk);
         stale = longint'(read_cycle) <= longint'(done_cycle) + lag;
         check(cand_data_valid && cand_data.valid == stale && (!stale || cand_data.page == page),
-              $sformatf("lag %0d offset %0d: the read %s the page", lag, offset,
-                        stale ? "returns" : "misses"));
+              $sformatf(
+              "lag %0d offset %0d: the read %s the page", lag, offset, stale ? "returns" : "misses"
+              ));
 
         // Leave time for a second promotion
         repeat (700) @(posedge clk);

@@ -18,10 +18,12 @@ module tb_tracker_bench
   localparam int QUIET_CYCLES = 16;
   localparam int EPOCH_MIN = 4096;
   // Timing of the interface: a read sees the touches of 7 cycles before and
-  // earlier, a forget acts after those of 6 cycles before, and the finished
-  // histograms appear 6 cycles after the advance.
+  // earlier, a forget acts after those of 6 cycles before and is confirmed 2
+  // cycles after it, and the finished histograms appear 6 cycles after the
+  // advance.
   localparam int READ_LAG = 7;
   localparam int FORGET_LAG = 6;
+  localparam int CONFIRM_LAG = 2;
   localparam int HIST_DELAY = 6;
   localparam int HISTORY = 12;
 
@@ -78,6 +80,7 @@ module tb_tracker_bench
   logic forget_valid;
   logic [GX_HOST_W-1:0] forget_host;
   logic [GX_POOL_PAGE_W-1:0] forget_page;
+  logic forget_done;
   logic [HOSTS-1:0][GX_HIST_BINS-1:0][GX_HIST_W-1:0] hist;
   logic [2:0] sample_drops;
 
@@ -114,6 +117,8 @@ module tb_tracker_bench
   int drops_seen = 0;
   int drops_expected = 0;
   read_t reads[$];
+  int confirms[$];
+  int confirms_seen = 0;
   gx_hot_entry_t table_read[][];
   bit table_read_done[][];
 
@@ -150,6 +155,7 @@ module tb_tracker_bench
       .forget_valid(forget_valid),
       .forget_host(forget_host),
       .forget_page(forget_page),
+      .forget_done(forget_done),
       .hist(hist),
       .sample_drops(sample_drops)
   );
@@ -249,6 +255,22 @@ module tb_tracker_bench
     cycle <= cycle + 1;
     if (rst_n) begin
       drops_seen <= drops_seen + int'(sample_drops);
+    end
+  end
+
+  // Confirmations of forgets
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit due;
+      due = confirms.size() != 0 && confirms[0] == cycle;
+      check(forget_done == due, $sformatf("forget confirmation %0b, expected %0b", forget_done, due
+            ));
+      if (due) begin
+        void'(confirms.pop_front());
+      end
+      if (forget_done) begin
+        confirms_seen++;
+      end
     end
   end
 
@@ -358,6 +380,7 @@ module tb_tracker_bench
     forget_valid = 1'b1;
     forget_host  = GX_HOST_W'(host);
     forget_page  = GX_POOL_PAGE_W'(page);
+    confirms.push_back(cycle + CONFIRM_LAG);
     if (model.holds(host, page)) begin
       forgets_hit++;
     end else begin
@@ -915,7 +938,10 @@ module tb_tracker_bench
             far_chan: GX_CHAN_W'(any_chan)
         };
       end
-      if (step == 3) rst_n = 1'b0;
+      if (step == 3) begin
+        rst_n = 1'b0;
+        confirms.delete();
+      end
       if (step == 4) drive_read(0, 0, 1'b0, 1'b0);
       tick();
     end
@@ -1095,6 +1121,8 @@ module tb_tracker_bench
     check(replacements > 50 && refused > 50, "full tables replaced and refused samples");
     check(collisions > 10 && partial_collisions > 10, "pages shared counters in some or all rows");
     check(forgets_hit > 5 && forgets_missed > 2, "forgets of held and absent pages");
+    check(confirms_seen == forgets_hit + forgets_missed, $sformatf(
+          "%0d confirmations for %0d forgets", confirms_seen, forgets_hit + forgets_missed));
     check(forgets_racing > 20 && forgets_of_smallest > 10 && forgets_of_inserts > 3,
           "forgets met samples in flight");
     check(exact_reads > 1000, "reads in traffic compared");
