@@ -432,7 +432,10 @@ both for the change and the forget of the cycle before. When two sketches
 deliver samples of one host in one cycle, the sketch whose turn it is updates
 the table, and the turn moves every cycle. A forget is compared with the
 host's entries in the cycle after it arrives and clears the valid flag after
-that cycle's update.
+that cycle's update. The tracker confirms every forget on ``forget_done`` two
+cycles after it arrives, whether or not the page was in the table. From the
+cycle after the confirmation, no candidate read returns the page until a new
+sample enters it again.
 
 An epoch advance travels down the pipeline as a marker beside the touches of
 its cycle. The sketch clears its written-counter register when the marker
@@ -520,6 +523,49 @@ and a cap demotion goes before swaps and promotions. For a swap, a host counts
 as at its cap while its occupancy plus its promotions in flight less its
 demotions in flight reaches its cap, so a demotion in flight does not start
 another. A host at its slot limit is skipped instead of being refused.
+
+A migration end frees its flight-table slot in the cycle it is registered, and
+the forget of a promoted page leaves in the same cycle. The tracker clears the
+page from its candidate table a cycle later, and a read already under way can
+return it for one more cycle, so a candidate read that passes the flight
+compare could otherwise offer the page again. Every ended promotion is
+therefore kept in a leaving list of four pages, from its forget until the
+tracker confirms the removal, and a hot candidate is compared with that list in
+the same stage as the flight table. Cold pages are not compared with it, since
+a page that has just been promoted can be demoted like any other near page.
+
+.. list-table:: Hand-off of an ended promotion, by cycle after its end
+   :header-rows: 1
+
+   * - Cycle
+     - Flight table
+     - Leaving list
+     - Candidate table
+     - Candidate read that answers
+   * - 0
+     - holds the page, frees the slot at the end
+     - none
+     - holds the page
+     - can hold the page
+   * - 1
+     - none
+     - holds the page
+     - compares the forget, clears the entry at the end
+     - can hold the page
+   * - 2
+     - none
+     - holds the page, drops it at the end on ``forget_done``
+     - none
+     - can hold the page
+   * - 3
+     - none
+     - none
+     - none
+     - cannot hold the page
+
+With the confirmation two cycles after the forget, at most two pages wait in
+the list. An assertion checks that a forget never finds the list full and that
+every confirmation has a page to drop.
 
 Channel
 -------
