@@ -238,19 +238,6 @@ data corruption or hang.
        here, so the missing request is a limit of the bank and the channel.
        ``gx_top_tags_small`` stays in ``dv/tests.list`` marked as a known
        issue.
-   * - A promoted page promoted again
-     - Failing test
-     - ``gx_top_tiering_large`` (its fixed seed) promotes only 63 of 64
-       candidates within the epoch of its exact-count phase. The policy
-       engine asks again for host 7's page 563 12 cycles after its promotion
-       committed, gets ``IN_PLACE`` back, and never asks for page 24 of host
-       7. The flight table drops a page at its done report, while the hot
-       table forgets it a few cycles later, so a candidate read in that window
-       can pass the flight compare and be promoted twice. The test passes
-       with the channel timing before the completion ports and the reordering
-       in the sub-queues, and the race was not seen there in three seeds. The
-       policy engine and the hot-page tracker were not changed. The test stays
-       in ``dv/tests.list`` marked as a known issue.
    * - A sample dropped after a hazard wait
      - Failing test
      - ``gx_top_tiering_small`` (its fixed seed) reports one dropped sample in
