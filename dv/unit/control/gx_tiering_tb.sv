@@ -1875,7 +1875,7 @@ module gx_tiering_tb;
         end while (!(cand_read_valid && 32'(cand_read_host) == HOST &&
                      32'(cand_read_index) == ENTRY - 1) && waited < 2000);
         read_cycle = cycle + 8;
-        done_cycle = longint'(longint'(read_cycle) + offset);
+        done_cycle = longint'(longint'(read_cycle) + longint'(offset));
         release_page_at(page, GX_MDONE_COMMITTED, done_cycle - 1);
 
         // Check that the read came as planned, and what it returned
@@ -1886,7 +1886,7 @@ module gx_tiering_tb;
               $sformatf(
               "lag %0d offset %0d: entry %0d read in cycle %0d", lag, offset, ENTRY, read_cycle));
         repeat (2) @(posedge clk);
-        stale = longint'(read_cycle) <= longint'(done_cycle) + lag;
+        stale = longint'(read_cycle) <= longint'(done_cycle) + longint'(lag);
         check(cand_data_valid && cand_data.valid == stale && (!stale || cand_data.page == page),
               $sformatf(
               "lag %0d offset %0d: the read %s the page", lag, offset, stale ? "returns" : "misses"
