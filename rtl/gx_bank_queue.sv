@@ -64,7 +64,8 @@ module gx_bank_queue
     return host[HOST_INDEX_W-1:0];
   endfunction
   // verilator lint_on UNUSEDSIGNAL
-  localparam int unsigned XQ_W = $clog2(CFG.xq_depth + 1);
+  localparam int unsigned XQ_SPARE = 1;
+  localparam int unsigned XQ_W = $clog2(CFG.xq_depth + XQ_SPARE + 1);
   localparam int unsigned MISS_W = $clog2(MISS_PER_HOST + 1);
   localparam int unsigned RELEASE_W = $clog2(NC + 3);
   localparam int unsigned MOP_LIMIT = mop_limit(CFG.mshrs);
@@ -79,6 +80,7 @@ module gx_bank_queue
   logic [HOSTS-1:0] fifo_pop;
   gx_dreq_t [HOSTS-1:0] fifo_head;
   logic [HOSTS-1:0][XQ_W-1:0] xq_avail;
+  logic [HOSTS-1:0] xq_place;
   logic [HOSTS-1:0][MISS_W-1:0] miss_avail;
   logic [HOSTS-1:0][1:0] xq_take;
   logic [HOSTS-1:0][1:0] miss_take;
@@ -157,9 +159,14 @@ module gx_bank_queue
     );
 
     // Translated sub-queue entries of this host in this bank
+    // The counter holds one spare place above the sub-queue depth. An
+    // operation is admitted while a place is free besides the spare, and a
+    // write then takes two, so it may use the spare. The two halves of a
+    // split write go to different channels, so no sub-queue gets more entries
+    // than there are operations, and at most xq_depth operations hold places.
     gx_credit #(
-        .MAX(CFG.xq_depth),
-        .INIT(CFG.xq_depth),
+        .MAX(CFG.xq_depth + XQ_SPARE),
+        .INIT(CFG.xq_depth + XQ_SPARE),
         .TAKE_W(2),
         .GIVE_W(RELEASE_W)
     ) u_xq_credit (
@@ -185,6 +192,13 @@ module gx_bank_queue
     );
   end
 
+  // Find hosts with a sub-queue place free besides the spare
+  always_comb begin
+    for (int host = 0; host < HOSTS; host++) begin
+      xq_place[host] = 32'(xq_avail[host]) > XQ_SPARE;
+    end
+  end
+
   // Sum the credits returned this cycle
   always_comb begin
     for (int host = 0; host < HOSTS; host++) begin
@@ -203,7 +217,7 @@ module gx_bank_queue
   assign mop_in_host = host_index(mop_in.host);
   assign mop_in_token = (mop_in.kind == GX_MOP_TOKEN);
   assign mop_in_move = mop_in_valid && mop_fifo_ready
-      && (mop_in_token ? xq_avail[mop_in_host] != '0 : miss_avail[mop_in_host] != '0);
+      && (mop_in_token ? xq_place[mop_in_host] : miss_avail[mop_in_host] != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -245,7 +259,7 @@ module gx_bank_queue
   always_comb begin
     for (int host = 0; host < HOSTS; host++) begin
       mop_ready[host] = mop_fifo_ready && (!mop_in_valid || mop_in_move)
-          && xq_avail[host] != '0 && miss_avail[host] != '0
+          && xq_place[host] && miss_avail[host] != '0
           && 32'(mop_pending) + 32'(visit_valid) < MOP_LIMIT;
     end
   end
@@ -300,7 +314,7 @@ module gx_bank_queue
     logic [2:0] xq_need;
     logic [1:0] miss_need;
     for (int host = 0; host < HOSTS; host++) begin
-      xq_need   = (fifo_head[host].op == GX_OP_WRITE) ? 3'd2 : 3'd1;
+      xq_need   = 3'(XQ_SPARE + 1);
       miss_need = 2'd1;
       if (mop_in_move && mop_in.host == GX_HOST_W'(host)) begin
         if (mop_in_token) begin
@@ -576,6 +590,15 @@ module gx_bank_queue
 
   a_refund_after_charge :
   assert property (@(posedge clk) disable iff (!rst_n) fill_refund != '0 |-> $onehot(fill_refund));
+
+  for (genvar host = 0; host < HOSTS; host++) begin : g_xq_checks
+    a_admit_on_place :
+    assert property (@(posedge clk) disable iff (!rst_n) fifo_pop[host] |-> xq_place[host]);
+
+    a_token_on_place :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      mop_in_move && mop_in_token && mop_in_host == HOST_INDEX_W'(host) |-> xq_place[host]);
+  end
 
   a_internal_granted_alone :
   assert property (@(posedge clk) disable iff (!rst_n)

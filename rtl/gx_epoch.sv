@@ -44,8 +44,9 @@ module gx_epoch
   localparam int unsigned NN = CFG.near_chans;
   localparam int unsigned NC = CFG.near_chans + CFG.far_chans;
 
-  // Every request half in flight holds a sub-queue credit or a tracker.
-  localparam int unsigned IN_FLIGHT_MAX = CFG.banks * CFG.hosts * CFG.xq_depth + NC * CFG.trackers;
+  // Every request half in flight holds a sub-queue credit or a tracker. A
+  // bank may give one credit per host beyond the sub-queue depth.
+  localparam int unsigned IN_FLIGHT_MAX = CFG.banks * CFG.hosts * (CFG.xq_depth + 1) + NC * CFG.trackers;
   localparam int unsigned COUNTER_W = $clog2(IN_FLIGHT_MAX + 1);
   localparam int unsigned COUNTER_SUM_W = COUNTER_W + 1;
   localparam int unsigned ADD_W = $clog2(2 * CFG.banks + 1);
