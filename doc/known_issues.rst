@@ -154,9 +154,8 @@ data corruption or hang.
        two hours on two, which would take CI past its 120 minutes. No test is
        sized in ``dv/coverage_sizes.tsv`` yet, because no run has measured the
        instrumented time of each test. The cover point
-       ``host.all_tags_outstanding`` is hit by ``gx_top_tags_large`` (not by
-       ``gx_top_tags_small``, see *256 tags outstanding, small build*), but no
-       coverage run has counted it yet. CI
+       ``host.all_tags_outstanding`` is hit by ``gx_top_tags_large`` and
+       ``gx_top_tags_small``, but no coverage run has counted it yet. CI
        leaves coverage out until a run fits its time.
    * - Reads past the end of an array
      - Elaboration warning
@@ -221,23 +220,6 @@ data corruption or hang.
        with 16 credits, not kept, gave 86.4%, with the host ports then
        limiting. ``gx_top_alone_then_all_small`` stays in ``dv/tests.list``
        marked as a known issue.
-   * - 256 tags outstanding, small build
-     - Failing test
-     - *Host ports* lets a host have all 256 tags outstanding, whatever its mix
-       of reads and writes. The host port buffers now have a row per tag
-       (*Host port buffers* in the microarchitecture), and
-       ``gx_top_tags_large`` reaches 256 in every case. In the small build,
-       behind memory that holds every access for 3,000 cycles, a host reaches
-       256 with reads only, with one write in four and with its response
-       credits withheld, but 255 with writes only. All of its requests go to
-       one table line, and so to one bank, and to the one far channel. There
-       the host held 223 trackers with none left free, and the 16 requests
-       of its request queue and 16 between the queue and the trackers make up
-       the rest. A write takes two sub-queue credits at bank admission, so a
-       bank holds fewer writes than reads. The host port holds no request back
-       here, so the missing request is a limit of the bank and the channel.
-       ``gx_top_tags_small`` stays in ``dv/tests.list`` marked as a known
-       issue.
    * - A promoted page promoted again
      - Failing test
      - ``gx_top_tiering_large`` (its fixed seed) promotes only 63 of 64

@@ -128,7 +128,8 @@ it.
      - Decoder, for reads
      - The read's response is sent or dropped
    * - Sub-queue credits (per host and bank, shared by the channels)
-     - Bank admission: two for a write, one for a read; the migration engine
+     - Bank admission: two for a write, one for a read, while one is free
+       besides the spare (see *Translated sub-queues*); the migration engine
        takes one before each copy token
      - The entry leaves its sub-queue; the unused one of an unsplit write at
        translation
@@ -214,6 +215,17 @@ differs from the head's. A host's accesses to different lines have no order,
 and the hazard check orders the rest, so a sub-queue that alternates reads and
 writes issues one entry per cycle. A sub-queue can then lose two entries in
 one cycle, and it returns the second credit a cycle later.
+
+Each bank counts the sub-queue credits of every host, shared by the channels,
+with one spare credit above ``xq_depth``. A read or a copy token takes one
+credit and a write two, because the translation stage may split it into two
+halves. The bank admits an operation while at least one credit is free besides
+the spare, so a write can take the spare, and the unused credit of an unsplit
+write comes back at translation. The halves of a split write go to different
+channels, so an operation adds at most one entry to any sub-queue. At most
+``xq_depth`` operations hold credits, and no sub-queue can overflow. Without
+the spare, a host with one credit left could send no write, and a host that
+writes to one bank would hold one operation fewer than one that reads.
 
 Migration protocol
 ------------------
