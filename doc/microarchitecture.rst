@@ -227,6 +227,16 @@ channels, so an operation adds at most one entry to any sub-queue. At most
 the spare, a host with one credit left could send no write, and a host that
 writes to one bank would hold one operation fewer than one that reads.
 
+The credits of one bank limit a host whose requests pass that bank, as a host
+streaming over one page does. A read holds its credit for 9 cycles: 5 from
+admission to the sub-queue append, 1 to the issue stage, 1 to issue, and 2
+for the release to reach the bank's count. A write holds a second credit for
+the 6 cycles to the return at translation, so it costs 15 credit cycles. A
+stream that alternates reads and writes therefore needs 12 credits to admit
+one operation per cycle, and ``xq_depth`` is 12 in the large and small builds.
+The layout and proof builds keep depths of 4 and 2, which limit such a stream
+to about a third and a sixth of that rate.
+
 Migration protocol
 ------------------
 
