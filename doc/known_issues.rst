@@ -12,25 +12,26 @@ data corruption or hang.
      - Kind
      - Reason
    * - Victim latency under an aggressor
-     - Thin margin, full-length run not repeated
-     - ``gx_top_isolation_large`` (20,000 cycles) passes. Every victim's mean
-       read latency is 9.1 to 14.9% above its run without the aggressor,
-       against at most 15%, and every victim gets 95.3 to 98.2% of its
-       demand. Three victims are within 0.7 points of the target, so a change
-       that moves the bank's grant order can tip the test. Per stage, with the
-       aggressor against without it: request to bank grant 15.6 to 24.4
-       against 7.3 to 9.9 cycles, bank grant to translated queue 5.0 in both,
-       translated queue to AR 6.3 to 9.7 against 5.8 to 7.2, AR to R 83.6 to
-       84.7 against 83.6 to 84.3, and R to response 4.7 to 4.8 against 4.9 to
-       5.0. The bank wait is still the largest term. It is now mostly victims
-       queueing behind each other in the cycles left after the aggressor's
-       grants within its rate (its lookup and its fill with the request, two
-       per miss), not write bubbles. Before the write queue drained into free
-       cycles and fills carried their request, the test measured 17.1 to
-       21.5% with a bank wait of 27.4 to 32.1 cycles. The ``make perf`` run
-       over 200,000 cycles after warm-up (``gx_top_isolation_full_large``),
-       which the target names, has not been repeated on the integrated
-       design.
+     - Failing test, thin margin
+     - ``gx_top_isolation_large`` (20,000 cycles) fails by 0.4 points. Every
+       victim's mean read latency is 6.4 to 15.4% above its run without the
+       aggressor, against at most 15%, and victim 1 is the one over. Every
+       victim gets 95.0 to 97.3% of its demand. Per stage, with the aggressor
+       against without it: request to bank grant 15.2 to 23.5 against 6.9 to
+       9.1 cycles, bank grant to translated queue 5.0 in both, translated
+       queue to AR 7.6 to 11.6 against 6.0 to 9.4, AR to R 83.5 to 84.1
+       against 84.1 to 84.4, and R to response 4.6 against 4.8 to 5.0. The
+       bank wait is still the largest term. It is mostly victims queueing
+       behind each other in the cycles left after the aggressor's grants
+       within its rate (its lookup and its fill with the request, two per
+       miss). The test passed at 9.1 to 14.9% with sub-queues of 8 entries.
+       With 12 (``xq_depth``, see *Translated sub-queues* in the
+       microarchitecture) requests leave the banks sooner and wait longer at
+       the channels, with and without the aggressor, and the ratio of victim 1
+       tipped over. The test stays in ``dv/tests.list`` marked as a known
+       issue. The ``make perf`` run over 200,000 cycles after warm-up
+       (``gx_top_isolation_full_large``), which the target names, has not
+       been repeated on the integrated design.
    * - Dropped sample in ``gx_top_tiering_small``
      - Failing test, test gap
      - The phase of exact counts issues one far access every four cycles and
@@ -97,10 +98,14 @@ data corruption or hang.
        before) and the write-back buffer's ``available`` (51 ps short) are no
        longer among the latest paths of their units. Since then the remap
        bank's write queue drains into free cycles and fills carry their
-       request; the bank alone (``make synth SYNTH_TOP=gx_remap_bank``) meets
-       the clock with 12 ps to spare by the estimate, and the large build has
-       not been synthesized with that change. The large build is not placed
-       or routed, and its hold is not timed.
+       request. With the sub-queues of 12 entries and the spare sub-queue
+       credit, the bank alone (``make synth SYNTH_TOP=gx_remap_bank``) meets
+       the clock with 5 ps to spare by the estimate (12 ps before), and the
+       channel alone (``SYNTH_TOP=gx_chan``) meets it with none to spare, its
+       latest path running from ``cpl_ready`` to the tracker's completion
+       record. The sub-queues are now 38% of the channel's gates by the rough
+       count of synthesis. The large build has not been synthesized with these
+       changes. It is not placed or routed, and its hold is not timed.
    * - Per-tag host port in layout
      - Limitation
      - The layout build keeps the free-list host port, so the host port with
@@ -109,7 +114,8 @@ data corruption or hang.
    * - Size of the large build
      - Observation
      - 2.67 million cells, 0.60 million registers and 687,000 um2, of which
-       317,000 um2 are 904 macros, by ``make synth``. By the rough count that
+       317,000 um2 are 904 macros, by ``make synth`` before the sub-queues
+       grew from 8 to 12 entries, which adds about 38,000 register bits. By the rough count that
        synthesis prints while it runs, the reads of the per-host egress queues
        make almost half of the gates. The hot candidate tables and the
        accessed-bit arrays in flops are the other large parts.
@@ -186,40 +192,26 @@ data corruption or hang.
        ``formal/mutants/miter.sh`` gave no answer in 400 s, since a proof
        needs the sort order as an invariant. The row is waived, the second of
        the two waivers the mutant rules allow.
-   * - Host weights at the channels
-     - Failing test
-     - ``gx_top_weights_large`` backlogs all eight hosts (weights 1, 1, 2, 2,
-       4, 4, 8, 8) on far channel 0, behind a memory that takes addresses and
-       data in 75% of cycles at random. With reads every host gets its weight
-       share to within 0.1%. With writes AW is now valid in 100.0% of cycles
-       (0.707 AW per cycle), but the two hosts of weight 8 get 3,719 and 3,714
-       grants where their share is 3,771 with a tolerance of 50 (26.3% against
-       26.7%). Their sub-queues at the channel run empty in about 0.5% of
-       cycles while their requests are still on the way from the banks, and
-       each time the deficit round robin ends their turn. The test stays in
-       ``dv/tests.list`` marked as a known issue. ``gx_top_weights_small``
-       passes since write data no longer waits for its address.
    * - Grant gap after a host ran alone
      - Failing test
      - ``gx_top_alone_then_all_large`` and ``gx_top_alone_then_all_small`` run
        one host alone on a far channel and then every host, with the far round
        trip cut to 8 cycles, and require AR and AW valid in at least 95% of
-       the cycles with every host backlogged. Both builds gave 50.2 to 50.3%,
-       because a channel returned one completion, and so freed one tracker,
-       per cycle, which held its reads and writes together to one per cycle.
-       Completions now leave on a read and a write port, and the large build
-       passes with 99.9 to 100.0% in each direction and a longest gap of 144
-       cycles against T(h) of 165 (it was 168). The small build then gave
-       57.9%, because a sub-queue that alternates reads and writes issued one
-       entry every two cycles. With the entry behind a head now picked for the
-       other direction, it gives 68.0% in each direction, with a longest gap of
-       5 cycles against 42. Each of its two hosts sends only 0.68 requests per
-       cycle: a host's stream stays on one page, so it passes one bank, and
-       the eight sub-queue credits of that host and bank cover about 12 cycles
-       of the loop from bank admission to the return of the credit. A trial
-       with 16 credits, not kept, gave 86.4%, with the host ports then
-       limiting. ``gx_top_alone_then_all_small`` stays in ``dv/tests.list``
-       marked as a known issue.
+       the cycles with every host backlogged. The large build passes with
+       99.9 to 100.0% in each direction and a longest gap of 134 cycles
+       against T(h) of 165. The small build gives 82.7% in each direction,
+       with a longest gap of 14 cycles against 42, and each of its two hosts
+       sends 0.83 requests per cycle. A host's stream stays on one page, so it
+       passes one bank at a time. The 12 sub-queue credits of that host and
+       bank (*Translated sub-queues* in the microarchitecture) still hold
+       host 0 back in 578 of the 15,000 cycles. The larger loss is that the
+       two streams pass the same bank in 42% of the cycles, and the bank
+       grants one request per cycle between them. Host 0 waited in 3,169 bank
+       cycles while host 1 was granted there. Its bank queue of 8 then fills,
+       and the decoder holds its next requests, which go to other banks, in
+       2,587 cycles. A trial with 16 credits gave 86.4%.
+       ``gx_top_alone_then_all_small`` stays in ``dv/tests.list`` marked as a
+       known issue.
    * - A promoted page promoted again
      - Failing test
      - ``gx_top_tiering_large`` (its fixed seed) promotes only 63 of 64
@@ -278,22 +270,25 @@ data corruption or hang.
      - Failing test
      - ``gx_top_table_backlog_small`` has host 1 miss on every read, so that
        its table reads fill the class at share 512, and measures 48 misses of
-       host 0. They take 226.5 cycles on average and at most 243 against the
+       host 0. They take 227.0 cycles on average and at most 244 against the
        bound of 228 that the test derives from *Channel sharing* (its table
        read behind at most the class transfer in flight and one turn of the
-       other host), and 21 of them go over. The bound meets the assumptions
+       other host), and 23 of them go over. The bound meets the assumptions
        of *Channel sharing*: the memory accepts every cycle, the victim has
        one request outstanding, so it waits for no hazard, tracker or write
        data, and its table queue has been empty in the last ``RATE_WINDOW``
-       cycles. The small build has the per-host table-read queues and the two
-       tiers of the class, and they work: a victim's table read enters its
-       queue in the cycle after it reaches the class port, beside the
-       aggressor's full queue, and issues at the next paced class slot, at
-       most 8 cycles later. The time is spent before the class port, where the
-       victim's table read arrives 28 to 56 cycles after its host request
-       (measured on 30 misses), against the 13 cycles of one bank pass that the
-       bound allows. That path (bank queue, bank arbitration and the miss path
-       to the walker) was not examined further. On the large build, whose
-       bound of 294 cycles allows a turn of each of seven other hosts, the
-       longest of 48 misses takes 217 cycles and the test passes. The small
-       test stays in ``dv/tests.list`` marked as a known issue.
+       cycles. The per-host table-read queues and the two tiers of the class
+       work: a victim's table read enters its queue in the cycle after it
+       reaches the class port, beside the aggressor's full queue, and issues
+       at the next paced class slot, at most 8 cycles later. The time is lost
+       in the walker. Its fetch queue holds the table reads of every host of
+       the bank in one order, and the class port refuses the aggressor's read
+       at its head while the aggressor's class queue (2 entries) is full. Each
+       of the 48 victim reads waited 22 to 54 cycles in that queue, and in
+       1,828 of the 1,864 cycles they waited, the read at the port was the
+       aggressor's and was refused. The fix needs a fetch queue per host in
+       the walker and a ready per host from the class, which the bank passes
+       through. On the large build, whose bound of 294 cycles allows a turn of
+       each of seven other hosts, the longest of 48 misses takes 193 cycles
+       and the test passes. The small test stays in ``dv/tests.list`` marked
+       as a known issue.
