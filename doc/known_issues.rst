@@ -24,12 +24,14 @@ data corruption or hang.
        bank wait is still the largest term. It is mostly victims queueing
        behind each other in the cycles left after the aggressor's grants
        within its rate (its lookup and its fill with the request, two per
-       miss). The test passed at 9.1 to 14.9% with sub-queues of 8 entries.
-       With 12 (``xq_depth``, see *Translated sub-queues* in the
-       microarchitecture) requests leave the banks sooner and wait longer at
-       the channels, with and without the aggressor, and the ratio of victim 1
-       tipped over. The test stays in ``dv/tests.list`` marked as a known
-       issue. The ``make perf`` run over 200,000 cycles after warm-up
+       miss). The test passed at 9.1 to 14.9% before the spare sub-queue
+       credit and the sub-queues of 12 entries (*Translated sub-queues* in the
+       microarchitecture). Runs with the spare credit and sub-queues of 8 and
+       10 entries, not kept, gave 7.2 to 15.3% and 9.7 to 15.4%, so each of
+       these changes of timing moves one victim just over the target. With 12
+       entries requests leave the banks sooner and wait longer at the
+       channels, with and without the aggressor. The test stays in
+       ``dv/tests.list`` marked as a known issue. The ``make perf`` run over 200,000 cycles after warm-up
        (``gx_top_isolation_full_large``), which the target names, has not
        been repeated on the integrated design.
    * - Dropped sample in ``gx_top_tiering_small``
