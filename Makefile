@@ -66,20 +66,22 @@ test-verilator:
 	SIM_COMMAND='$(VERILATOR_RUN)' bash dv/run_tests.sh $(TEST_LIST) $(BUILD_DIR)/verilator
 
 # Line and branch coverage on Verilator
-# One build per file list and top, shared by its tests. Builds and tests run
-# in one make pool of JOBS jobs, each test as soon as its build is done, and
-# the report is written after a failure too. A test may take up to
-# COVERAGE_TIMEOUT seconds under coverage. COVERAGE_KNOWN names a list of
-# known misses, each with its reason; without it every miss fails.
+# The builds of dv/coverage_builds.tsv are instrumented, one per file list and
+# top, and shared by their tests. COVERAGE_ALL=1 runs every test of the list.
+# Builds and tests run in one make pool of JOBS jobs, each test as soon as its
+# build is done, and the report is written after a failure too. A test may
+# take up to COVERAGE_TIMEOUT seconds under coverage. COVERAGE_KNOWN names a
+# list of known misses, each with its reason; without it every miss fails.
 COVERAGE_DIR = $(BUILD_DIR)/coverage
 COVERAGE_TARGET := 90
 COVERAGE_TIMEOUT ?= 1200
 COVERAGE_KNOWN ?=
+COVERAGE_ALL ?=
 
 coverage:
 	@rm -rf $(COVERAGE_DIR)/tests $(COVERAGE_DIR)/runner
 	@status=0; start=$$SECONDS; \
-	bash dv/coverage.sh list $(TEST_LIST) $(COVERAGE_DIR)/coverage.list; \
+	COVERAGE_ALL=$(COVERAGE_ALL) bash dv/coverage.sh list $(TEST_LIST) $(COVERAGE_DIR)/coverage.list; \
 	bash dv/coverage.sh schedule $(COVERAGE_DIR)/coverage.list $(COVERAGE_DIR); \
 	TEST_TIMEOUT=$(COVERAGE_TIMEOUT) $(MAKE) --no-print-directory -k -j $(JOBS) \
 	  -f $(COVERAGE_DIR)/schedule.mk all || status=1; \

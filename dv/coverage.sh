@@ -4,10 +4,12 @@ set -euo pipefail
 
 waivers=dv/coverage_waivers.tsv
 sizes=dv/coverage_sizes.tsv
+builds=dv/coverage_builds.tsv
 recorded=dv/coverage_times.tsv
 plan=doc/verification_plan.rst
 target=${COVERAGE_TARGET:-90}
 known=${COVERAGE_KNOWN:-}
+every_test=${COVERAGE_ALL:-}
 
 # Builds are compiled at -O1, which took a third less time than -Os and ran
 # as fast. GCC's optimizer grows faster than linearly with the length of a
@@ -28,10 +30,12 @@ build_name() {
   printf '%s.%s' "${1//\//_}" "$2"
 }
 
-# Write the coverage list: the tests of LIST with the plusargs of the size table
+# Write the coverage list: the tests of LIST on the builds of the build table,
+# or every test with COVERAGE_ALL=1, with the plusargs of the size table
 make_list() {
-  local list=$1 output=$2 name extra reason files top rest
-  local -A extra_of=()
+  local list=$1 output=$2 name extra reason files top rest selected key status=0
+  local -A extra_of=() selected_of=() used_by=()
+  local kept=0 sized=0 left=0
 
   while IFS=$'\t' read -r name extra reason; do
     [[ -z $name || $name == \#* ]] && continue
@@ -47,12 +51,50 @@ make_list() {
     extra_of[$name]=$extra
   done <"$sizes"
 
+  # Read the instrumented builds, each with its tests (all, or names)
+  while IFS=$'\t' read -r files top selected reason; do
+    [[ -z $files || $files == \#* ]] && continue
+    if [[ -z ${top:-} || -z ${selected:-} || -z ${reason:-} ]]; then
+      echo "error: $builds: $files needs a top, its tests and a reason" >&2
+      return 1
+    fi
+    selected_of["$files $top"]=$selected
+  done <"$builds"
+
   mkdir -p "$(dirname "$output")"
   while read -r name files top rest; do
     [[ -z $name || $name == \#* ]] && continue
+    key="$files $top"
+    selected=${selected_of[$key]:-}
+    if [[ -z $every_test ]]; then
+      if [[ -z $selected || ($selected != all && " $selected " != *" ${name#!} "*) ]]; then
+        left=$((left + 1))
+        continue
+      fi
+    fi
+    used_by[$key]+=" ${name#!}"
+    kept=$((kept + 1))
+    [[ -n ${extra_of[${name#!}]:-} ]] && sized=$((sized + 1))
     printf '%s %s %s %s %s\n' "$name" "$files" "$top" "${rest:-}" "${extra_of[${name#!}]:-}"
   done <"$list" >"$output"
-  echo "coverage list: $(wc -l <"$output") tests, ${#extra_of[@]} of them sized for coverage"
+
+  # Check that the table names only builds and tests of the list
+  for key in "${!selected_of[@]}"; do
+    if [[ -z ${used_by[$key]:-} ]]; then
+      echo "error: $builds: no test of $list runs on $key" >&2
+      status=1
+      continue
+    fi
+    [[ ${selected_of[$key]} == all ]] && continue
+    for name in ${selected_of[$key]}; do
+      if [[ " ${used_by[$key]} " != *" $name "* ]]; then
+        echo "error: $builds: $name is not a test of $list on $key" >&2
+        status=1
+      fi
+    done
+  done
+  echo "coverage list: $kept tests, $sized of them sized for coverage, $left left out"
+  return $status
 }
 
 # Print the CPU seconds that the recorded times give a step, or a large
@@ -258,10 +300,13 @@ run_one() {
   if [[ -n ${TEST_RANDOM_INIT:-} ]]; then
     random_init=(+verilator+rand+reset+2)
   fi
+  # Keep running after a failed check, as the simulator does, so that the test
+  # reaches its summary line and its data covers the whole run
   TIMEFORMAT='%R %U %S'
   # shellcheck disable=SC2086
   { time "$dir/obj/simv" +verilator+seed+"$TEST_SEED" "${random_init[@]}" \
-    +verilator+coverage+file+"$TEST_DIR/coverage.dat" $TEST_ARGS 2>&3; } 3>&2 2>"$TEST_DIR/time"
+    +verilator+error+limit+1000000 +verilator+coverage+file+"$TEST_DIR/coverage.dat" \
+    $TEST_ARGS 2>&3; } 3>&2 2>"$TEST_DIR/time"
 }
 
 # Print the percentage, hits and points of one kind from a summary
@@ -290,6 +335,17 @@ check_figure() {
 plan_points() {
   awk '/^Cover points$/ { start = NR } start && NR > start + 1 && /^---/ { exit } start' "$plan" |
     grep -oE '``[a-z_]+\.[a-z0-9_]+``' | tr -d '`' | sort -u
+}
+
+# Print the cover points named by the cover lines of LOGS, and fail on a cover
+# line of another form
+cover_lines() {
+  awk '
+    /^cover / {
+      if ($0 ~ /^cover [a-z_]+\.[a-z0-9_]+: [1-9][0-9]*$/) { sub(/^cover /, ""); sub(/:.*/, ""); print }
+      else { printf "error: %s: cannot parse \"%s\"\n", FILENAME, $0 > "/dev/stderr"; bad = 1 }
+    }
+    END { exit bad }' "$@" | sort -u
 }
 
 # Read the known misses: cover points that may be missed and tests that may
@@ -506,7 +562,9 @@ report() {
     echo "error: no cover points found in $plan" >&2
     return 1
   fi
-  hit=$(sed -n 's/^cover \([^:]*\): [0-9]*$/\1/p' "${logs[@]}" | sort -u)
+  if ! hit=$(cover_lines "${logs[@]}"); then
+    status=1
+  fi
   check_points "$points" "$hit" || status=1
 
   report_times "$output_dir/times.tsv"
