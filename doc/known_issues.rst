@@ -134,30 +134,22 @@ data corruption or hang.
        grant bound is stated or proved for them. Their unoffered cycles are
        scanner visits, which ``SCAN_INTERVAL`` paces but no share limits.
    * - Line and branch coverage
-     - Not in CI, not measured on the current design
-     - ``make coverage`` is built but is not run by CI, and no run over the
-       current design has finished. The one full run was started on a shared machine that had
-       about 25 runnable jobs on its 8 cores, and was stopped after about 23
-       minutes, still compiling its first four builds. The only full result is
-       from the design before the hot-page tracker, the cold scanner and the
-       automatic policy: 99.0% of lines and 98.6% of branches, 28 of 34 cover
-       points, 51 minutes on three cores. On the same loaded machine the unit
-       tests of the tiering units alone (``tracker_*``, ``scanner_*``,
-       ``gx_control_tb``, ``gx_tiering_tb``) gave 98.3% of the 479 lines and
-       97.5% of the 394 branches of the files they compile, with every line of
-       ``gx_hot_sketch.sv``, ``gx_hot_table.sv``, ``gx_cold_lists.sv`` and
-       ``gx_policy_auto.sv`` hit. That run took 24 minutes, 37 CPU minutes of
-       which were its seven builds, while the tests took 10 s or less each.
-       The instrumented build of the large top alone took 25 CPU minutes, and
-       ``gx_top_main_large`` ran for 204 CPU seconds. The full run therefore
-       needs roughly four CPU hours, about half an hour on 8 free cores but
-       two hours on two, which would take CI past its 120 minutes. No test is
-       sized in ``dv/coverage_sizes.tsv`` yet, because no run has measured the
-       instrumented time of each test. The cover point
-       ``host.all_tags_outstanding`` is hit by ``gx_top_tags_large`` (not by
-       ``gx_top_tags_small``, see *256 tags outstanding, small build*), but no
-       coverage run has counted it yet. CI
-       leaves coverage out until a run fits its time.
+     - Failing tests under coverage
+     - ``make coverage`` meets its figures (98.7% of lines, 97.8% of
+       branches, 38 of 38 cover points), but two tests fail a check there
+       with their fixed seeds, because Verilator draws another random stream
+       than the simulator. Both run to their end, and CI passes them by
+       ``dv/coverage_known.tsv``. ``gx_remap_tb`` finds no miss outstanding
+       while the write-back buffer is full of held write-backs, and its other
+       823,800 checks pass. It passes on the simulator, and on Verilator with
+       seeds 1 to 5. ``gx_top_sketch_small`` leaves one candidate of 64 far
+       (page 9228 of host 0), as in *A promoted page promoted again*.
+       ``gx_top_tiering_small``, already a known issue, also fails five
+       ``HOST_STATUS`` reads on Verilator with no ``pready`` in 64 cycles, a
+       failure not seen on the simulator, and still hits its cover points. The
+       50 tests of builds not listed in ``dv/coverage_builds.tsv`` are not run
+       under coverage in CI. The CI time that coverage adds is an estimate
+       from one run on the shared machine, not a CI run.
    * - Reads past the end of an array
      - Elaboration warning
      - ``make elab`` passes, but warns that a read can pass the end of

@@ -846,39 +846,119 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of ``rtl/*.sv`` on
-Verilator (``--coverage-line``) over the tests of ``dv/tests.list``, with the
-file lists, tops, seeds and plusargs of ``make test``. The testbench files are
-not counted. The self-tests of the testbench on its loopback stand-in
-(``loopback`` and ``mem_model``) are left out, because they compile no design
-module and their cover points are hit on the stand-in. Each file list and top is built once and its tests share that
-build. The builds compile in one pool of ``JOBS`` cores, the largest first,
-and then ``TEST_JOBS`` tests run at once, the sized tests first and then the
-tests of the larger builds. ``verilator_coverage`` merges the data of all
-tests with the instance names dropped, so that every instance of a line adds
-to the same point.
+Verilator (``--coverage-line``) with the testbenches, seeds and plusargs of
+``make test``. The testbench files are not counted. CI runs it on every change
+(see `Coverage in CI`_).
+
+Instrumenting a top is the costly part, so you choose the builds in
+``dv/coverage_builds.tsv``, each with its tests and its reason. The small top
+runs all its tests, because it holds every unit of the design at about half
+the compile time of the large top. The large top runs three tests, and a few
+unit benches add the corners that top-level traffic rarely reaches. The tests of other builds are left out, and
+``make coverage COVERAGE_ALL=1`` runs every test of ``dv/tests.list`` instead.
+
+.. list-table:: Instrumented builds
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - File list (top)
+     - Tests
+     - Reason
+   * - ``dv/tb/top_small.f`` (``tb``)
+     - every ``gx_top_*_small``
+     - Every unit, two hosts and one channel of each tier
+   * - ``dv/top.f`` (``tb``)
+     - ``gx_top_tags_large``, ``gx_top_slots16_large``,
+       ``gx_top_random_init_large``
+     - ``host.all_tags_outstanding``, which the small build misses (see
+       *256 tags outstanding, small build* in ``doc/known_issues.rst``), the
+       16 slots at eight hosts, and two branches of the epoch manager and the
+       share limiter that only the random start reaches
+   * - ``dv/tb/loopback.f`` (``tb``)
+     - ``gx_tb_mem_model``
+     - ``memory.read_ahead_of_write`` and ``memory.writes_swapped``, which only
+       the memory model's self-test hits
+   * - ``dv/macros/gx_ram_1p_tb.f``, ``dv/macros/gx_ram_1r1w_tb.f``
+     - all
+     - The macro wrappers of the RAMs, which no top-level test compiles
+   * - ``dv/unit/remap/gx_remap_tb.f``, ``dv/unit/control/gx_control_tb.f``,
+       ``dv/unit/epoch/tb_epoch.f`` (``tb_epoch``)
+     - all
+     - Table operations, register and command corners, and epoch ring
+       limits, 31 points that no top-level test hits
+
+Each file list and top is built once and its tests share that build. Builds are
+compiled at ``-O1``, and a file that holds a function of over 20,000 lines at
+``-O0``. Builds and
+tests run in one make pool of ``JOBS`` jobs, each test as soon as its build is
+done and the longest first by ``dv/coverage_times.tsv``. A test that is too
+long for the instrumented model gets shorter plusargs in
+``dv/coverage_sizes.tsv``, with the reason, and its cover points must still be
+hit at that size. ``verilator_coverage`` merges the data of all tests with the
+instance names dropped, so that every instance of a line adds to the same
+point.
 
 The target passes when all of the following hold:
 
 - At least 90% of the lines and 90% of the branches are hit, less the
-  exclusions of ``dv/coverage_waivers.tsv``. A shortfall passes only when
-  ``dv/coverage_gaps.tsv`` lists it with its figure and *Known issues* gives
-  the reason.
+  exclusions of ``dv/coverage_waivers.tsv``.
 - Every test passes under coverage and writes its data. A test marked as a
-  known issue may fail its own checks, but it must run to its end, and its
-  data is merged.
+  known issue in ``dv/tests.list`` may fail its own checks, but it must run to
+  its end, and its data is merged. A test that times out or stops early fails.
 - Every cover point of *Cover points* is hit by some test. The list is read
-  from this document, so a point added to the table is checked at once.
+  from this document, so a point added to the table is checked at once. A
+  ``cover`` line of a test log that cannot be parsed fails the report.
+- Every table (builds, sizes, waivers) parses, with a reason on every line.
 
 Every exclusion names its lines by a pattern and gives its reason in
 ``dv/coverage_waivers.tsv``. A pattern that selects no line fails the report,
 so a waiver cannot outlive its code. Checker logic under ``ifndef SYNTHESIS``
-is excluded as a whole. A test that is too long for the instrumented model
-gets shorter plusargs in ``dv/coverage_sizes.tsv``, with the reason. Its cover
-points must still be hit at that size.
+is excluded as a whole. ``COVERAGE_KNOWN=dv/coverage_known.tsv`` lets listed
+cover points miss and listed tests fail their checks, each with its reason. A
+listed point that is hit, or a listed test that passes, fails the report.
 
 The report is written to ``build/coverage/summary.txt``, one line per file
-with the worst first, and the annotated sources to
-``build/coverage/annotated/``.
+with the worst first, the annotated sources to ``build/coverage/annotated/``,
+and the wall and CPU seconds of every build and test to
+``build/coverage/times.txt``.
+
+.. list-table:: Coverage results (``make coverage``)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Measured
+   * - Lines of ``rtl/*.sv``
+     - 98.7% (1,241 of 1,257)
+   * - Branches of ``rtl/*.sv``
+     - 97.8% (1,477 of 1,510)
+   * - Cover points hit
+     - 38 of 38
+   * - Tests run, on 8 instrumented builds
+     - 31 of 81, two of them failing a check (see *Line and branch
+       coverage* in ``doc/known_issues.rst``)
+   * - CPU seconds (verilate, compile, run)
+     - 3,150 (154, 1,719, 1,277)
+   * - Wall time, ``JOBS=6`` on the shared 8-core machine
+     - 48 minutes
+
+Coverage in CI
+~~~~~~~~~~~~~~
+
+``.ci/run`` starts ``make coverage`` in the background after ``make elab``,
+on half the cores, beside ``make test``, ``make mutants`` and ``make formal``,
+and waits for it at the end. CI fails when a figure is below its target, a
+cover point is missed, a test fails or stops early, a report is missing or a
+line cannot be parsed. CI passes ``dv/coverage_known.tsv``, which holds only
+the two tests that fail a check on Verilator's random stream, and no cover
+point.
+
+The run needs about 3,150 CPU seconds, so it should add about 7 minutes to CI
+on 8 cores that make test and make mutants keep busy. Its longest chain, the
+build of the large top followed by ``gx_top_slots16_large``, took 13 CPU
+minutes, which at half the cores ends within the 20 to 30 minutes of the other
+steps. This is an estimate from the measured CPU times, not from a CI run. The
+small top alone reaches 97.2% of lines and 95.4% of branches.
 
 Mutants
 -------
