@@ -854,8 +854,9 @@ Instrumenting a top is the costly part, so you choose the builds in
 ``dv/coverage_builds.tsv``, each with its tests and its reason. The small top
 runs all its tests, because it holds every unit of the design at about half
 the compile time of the large top. The large top runs three tests, and a few
-unit benches add the corners that top-level traffic rarely reaches. The tests of other builds are left out, and
-``make coverage COVERAGE_ALL=1`` runs every test of ``dv/tests.list`` instead.
+unit benches add the corners that top-level traffic rarely reaches. The tests
+of other builds are left out, and ``make coverage COVERAGE_ALL=1`` runs every
+test of ``dv/tests.list`` instead.
 
 .. list-table:: Instrumented builds
    :header-rows: 1
@@ -889,10 +890,9 @@ unit benches add the corners that top-level traffic rarely reaches. The tests of
 
 Each file list and top is built once and its tests share that build. Builds are
 compiled at ``-O1``, and a file that holds a function of over 20,000 lines at
-``-O0``. Builds and
-tests run in one make pool of ``JOBS`` jobs, each test as soon as its build is
-done and the longest first by ``dv/coverage_times.tsv``. A test that is too
-long for the instrumented model gets shorter plusargs in
+``-O0``. Builds and tests run in one make pool of ``JOBS`` jobs, each test as
+soon as its build is done and the longest first by ``dv/coverage_times.tsv``. A
+test that is too long for the instrumented model gets shorter plusargs in
 ``dv/coverage_sizes.tsv``, with the reason, and its cover points must still be
 hit at that size. ``verilator_coverage`` merges the data of all tests with the
 instance names dropped, so that every instance of a line adds to the same
@@ -935,8 +935,9 @@ and the wall and CPU seconds of every build and test to
    * - Cover points hit
      - 38 of 38
    * - Tests run, on 8 instrumented builds
-     - 31 of 81, two of them failing a check (see *Line and branch
-       coverage* in ``doc/known_issues.rst``)
+     - 31 of 81. Six are known issues of ``dv/tests.list``, and two more
+       fail a check on Verilator only (see *Line and branch coverage* in
+       ``doc/known_issues.rst``)
    * - CPU seconds (verilate, compile, run)
      - 3,150 (154, 1,719, 1,277)
    * - Wall time, ``JOBS=6`` on the shared 8-core machine
