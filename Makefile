@@ -69,7 +69,8 @@ test-verilator:
 # The builds of dv/coverage_builds.tsv are instrumented, one per file list and
 # top, and shared by their tests. COVERAGE_ALL=1 runs every test of the list.
 # Builds and tests run in one make pool of JOBS jobs, each test as soon as its
-# build is done, and the report is written after a failure too. A test may
+# build is done. A test of the known list fails its target in the pool too, so
+# the pool's status is not used, and the report checks every test. A test may
 # take up to COVERAGE_TIMEOUT seconds under coverage. COVERAGE_KNOWN names a
 # list of known misses, each with its reason; without it every miss fails.
 COVERAGE_DIR = $(BUILD_DIR)/coverage
@@ -84,7 +85,7 @@ coverage:
 	COVERAGE_ALL=$(COVERAGE_ALL) bash dv/coverage.sh list $(TEST_LIST) $(COVERAGE_DIR)/coverage.list; \
 	bash dv/coverage.sh schedule $(COVERAGE_DIR)/coverage.list $(COVERAGE_DIR); \
 	TEST_TIMEOUT=$(COVERAGE_TIMEOUT) $(MAKE) --no-print-directory -k -j $(JOBS) \
-	  -f $(COVERAGE_DIR)/schedule.mk all || status=1; \
+	  -f $(COVERAGE_DIR)/schedule.mk all || true; \
 	COVERAGE_TARGET=$(COVERAGE_TARGET) COVERAGE_KNOWN=$(COVERAGE_KNOWN) \
 	  bash dv/coverage.sh report $(COVERAGE_DIR) || status=1; \
 	echo "== coverage: $$((SECONDS - start)) s on $(JOBS) jobs"; \

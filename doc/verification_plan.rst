@@ -939,9 +939,9 @@ and the wall and CPU seconds of every build and test to
        fail a check on Verilator only (see *Line and branch coverage* in
        ``doc/known_issues.rst``)
    * - CPU seconds (verilate, compile, run)
-     - 3,150 (154, 1,719, 1,277)
-   * - Wall time, ``JOBS=6`` on the shared 8-core machine
-     - 48 minutes
+     - 3,054 (162, 1,651, 1,241)
+   * - Wall time on the shared 8-core machine, ``JOBS=3``
+     - 39 minutes (48 minutes with ``JOBS=6`` under a heavier load)
 
 Coverage in CI
 ~~~~~~~~~~~~~~
@@ -954,9 +954,9 @@ line cannot be parsed. CI passes ``dv/coverage_known.tsv``, which holds only
 the two tests that fail a check on Verilator's random stream, and no cover
 point.
 
-The run needs about 3,150 CPU seconds, so it should add about 7 minutes to CI
+The run needs about 3,100 CPU seconds, so it should add about 7 minutes to CI
 on 8 cores that make test and make mutants keep busy. Its longest chain, the
-build of the large top followed by ``gx_top_slots16_large``, took 13 CPU
+build of the large top followed by ``gx_top_slots16_large``, took 12 to 13 CPU
 minutes, which at half the cores ends within the 20 to 30 minutes of the other
 steps. This is an estimate from the measured CPU times, not from a CI run. The
 small top alone reaches 97.2% of lines and 95.4% of branches.
