@@ -272,11 +272,17 @@ mutant-proofs:
 
 # Formal proofs
 # Each job names a file formal/gx_<unit>.sby and one of its tasks. Tasks run
-# JOBS at a time, and a task that times out or stays undecided fails.
-FORMAL_JOBS ?= epoch-prove frontend-taglive frontend-bound frontend-tagbound wdrr-share512 \
-  wdrr-share2048 frontend-tagsafe frontend-safe stack-prove wdrr-share0 migrate-bmc frontend-bmc \
-  frontend-tagbmc frontend-live epoch-cover stack-cover wdrr-cover0 wdrr-cover512 migrate-cover \
-  frontend-cover frontend-boundcover frontend-livecover frontend-tagcover frontend-tagboundcover
+# JOBS at a time, the longest first, and a task that runs out of time or
+# stays undecided fails. The limit is processor time per process, so that a
+# loaded machine does not fail a proof that still closes. The wall-clock
+# timeout of each job file only catches a process that hangs. The bounded
+# tasks frontend-bmc and frontend-tagbmc check what frontend-safe and
+# frontend-tagsafe prove unbounded, so they run only when named.
+FORMAL_JOBS ?= epoch-prove frontend-taglive wdrr-share512 frontend-tagsafe \
+  frontend-tagboundcover frontend-tagcover wdrr-share2048 frontend-tagbound frontend-safe \
+  stack-prove wdrr-share0 frontend-live frontend-bound epoch-cover stack-cover wdrr-cover0 \
+  wdrr-cover512 migrate-cover migrate-bmc frontend-cover frontend-boundcover frontend-livecover
+FORMAL_CPU ?= 1200
 FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
 
 .PHONY: formal
@@ -292,10 +298,12 @@ formal:
 formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	@echo "== formal $*: started"
-	@cd formal && TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/$* gx_$(word 1,$(subst -, ,$*)).sby \
-	  $(word 2,$(subst -, ,$*)) >$(FORMAL_DIR)/$*.log 2>&1 \
-	  && grep -q 'DONE (PASS, rc=0)' $(FORMAL_DIR)/$*.log || { \
-	  grep -E 'summary|DONE|ERROR' $(FORMAL_DIR)/$*.log | tail -n 20; \
+	@ulimit -t $(FORMAL_CPU); cd formal; status=0; TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/$* \
+	  gx_$(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) >$(FORMAL_DIR)/$*.log 2>&1 \
+	  || status=$$?; times >$(FORMAL_DIR)/$*.cpu; \
+	  [ $$status -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $(FORMAL_DIR)/$*.log || { \
+	  grep -E 'summary|DONE|ERROR|signal' $(FORMAL_DIR)/$*.log | tail -n 20; \
 	  echo "== formal $*: failed, log in $(FORMAL_DIR)/$*.log"; exit 1; }
 	@grep -E 'summary: (Elapsed clock|  )|DONE' $(FORMAL_DIR)/$*.log | sed 's/^SBY [0-9:]* \[[^]]*\] /  /'
+	@echo "  processor time (user, system): $$(tail -n 1 $(FORMAL_DIR)/$*.cpu)"
 	@echo "== formal $*: passed"

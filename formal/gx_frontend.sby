@@ -14,33 +14,21 @@ taglive: liveness
 livecover: livecovers
 
 [options]
+timeout 2400
 first: mode bmc
 first: depth 12
-bmc: timeout 480
-tagbmc: timeout 900
 both: mode bmc
 both: depth 18
-bound: timeout 480
-tagbound: timeout 900
 covers: mode cover
 covers: depth 20
 boundcovers: mode cover
 boundcovers: depth 16
-cover: timeout 300
-boundcover: timeout 300
-tagcover: timeout 600
-tagboundcover: timeout 600
 safety: mode prove
 safety: depth 2
 liveness: mode prove
 liveness: depth 17
 livecovers: mode cover
 livecovers: depth 24
-safe: timeout 600
-tagsafe: timeout 600
-live: timeout 600
-taglive: timeout 900
-livecover: timeout 600
 
 [engines]
 first: abc bmc3

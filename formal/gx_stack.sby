@@ -3,13 +3,13 @@ prove
 cover
 
 [options]
-timeout 900
+timeout 2400
 prove: mode prove
 cover: mode cover
 cover: depth 16
 
 [engines]
-prove: abc pdr
+prove: abc scorr; dc2; pdr
 cover: smtbmc yices
 
 [script]

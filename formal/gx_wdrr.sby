@@ -6,17 +6,15 @@ cover0 cover
 cover512 cover
 
 [options]
-share0: timeout 900
-cover0: timeout 900
-cover512: timeout 900
-share512: timeout 900
-share2048: timeout 3000
+timeout 2400
 prove: mode prove
 cover: mode cover
 cover: depth 20
 
 [engines]
-prove: abc pdr
+share0: abc scorr; dc2; pdr
+share2048: abc scorr; dc2; pdr
+share512: abc pdr
 cover: smtbmc yices
 
 [script]
