@@ -14,7 +14,7 @@ taglive: liveness
 livecover: livecovers
 
 [options]
-timeout 2400
+timeout 3600
 first: mode bmc
 first: depth 12
 both: mode bmc

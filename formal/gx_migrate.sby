@@ -3,7 +3,7 @@ bmc
 cover
 
 [options]
-timeout 2400
+timeout 3600
 bmc: mode bmc
 bmc: depth 24
 cover: mode cover

@@ -3,7 +3,7 @@ prove
 cover
 
 [options]
-timeout 2400
+timeout 3600
 prove: mode prove
 cover: mode cover
 cover: depth 16

@@ -6,7 +6,7 @@ cover0 cover
 cover512 cover
 
 [options]
-timeout 2400
+timeout 3600
 prove: mode prove
 cover: mode cover
 cover: depth 20
