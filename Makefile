@@ -285,12 +285,21 @@ FORMAL_JOBS ?= epoch-prove frontend-taglive wdrr-share512 frontend-tagsafe \
 FORMAL_CPU ?= 1200
 FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
 
-.PHONY: formal
+# The grant bound of the bank arbiters runs apart from make formal, which
+# has no room for it in the time CI gives the proofs.
+FORMAL_BANK_JOBS ?= bank-prove bank-w13 bank-w23 bank-cover
+
+.PHONY: formal formal-bank
 
 formal:
 	@mkdir -p $(FORMAL_DIR)
 	$(MAKE) --no-print-directory -j$(JOBS) $(addprefix formal-,$(FORMAL_JOBS))
 	@echo "== formal: $(words $(FORMAL_JOBS)) tasks passed"
+
+formal-bank:
+	@mkdir -p $(FORMAL_DIR)
+	$(MAKE) --no-print-directory -j$(JOBS) $(addprefix formal-,$(FORMAL_BANK_JOBS))
+	@echo "== formal-bank: $(words $(FORMAL_BANK_JOBS)) tasks passed"
 
 # Yosys's ABC can hang with a long TMPDIR, so the proofs use /tmp. A task
 # passes only on its exit status and its PASS line both, so that a crash of

@@ -754,8 +754,29 @@ climb of W/q(h) offered cycles and a turn of the other hosts. Grants of
 other hosts that are cancelled and refunded take no cycle from the bound,
 since they use their host's turn.
 
-No bound is stated for the bank arbiters. Their unoffered cycles are scanner
-visits, which ``SCAN_INTERVAL`` paces but no share limits.
+A host h that has a request its bank may grant in every cycle (a new request
+with its credits, or an operation of its miss buffer that is not held for room
+in the write queue) is granted by the bank arbiter at least once in every
+:math:`T_b(h)` cycles:
+
+.. math::
+
+   T_b(h) = \left\lfloor \frac{4}{3} \left( \left\lceil \frac{(B_b + 1) W}{q(h)}
+   \right\rceil + 2 \sum_{i \ne h} q(i) + 8 \right) \right\rfloor
+
+:math:`B_b` is ``RATE_BURST`` as the bank uses it, at least 2. The first term
+is the climb of h's counter, in offered cycles, as at the channels. The second
+is one turn of each other host, in which every grant can be followed by the
+write bubble of the line it queues. The 8 covers the lines that are queued or
+in the bank pipeline when the interval starts, the cycles a charge takes to
+reach the counter, and the cycle of the grant. Scanner visits are the only
+cycles not offered. A visit or a migration operation takes at most one cycle in
+four while a host waits, which the factor 4/3 covers, so the bound holds for
+every ``SCAN_INTERVAL``. The bound assumes that the weights, ``RATE_BURST``
+and ``RATE_WINDOW`` stay unchanged. It does not cover an interval in which a
+migration operation or relock of h's pages is charged to h, or that starts
+within three cycles of such a charge, nor one in which a relock is granted,
+because relocks go ahead of every host.
 
 Latency
 -------

@@ -129,10 +129,15 @@ data corruption or hang.
        the word-level pass was run ahead of it, and a return of that crash
        fails ``make formal``. ``formal/README.rst`` has the details.
    * - Grant bound of the bank arbiters
-     - Specification gap
-     - The bank arbiters keep the rate counters of *Channel sharing*, but no
-       grant bound is stated or proved for them. Their unoffered cycles are
-       scanner visits, which ``SCAN_INTERVAL`` paces but no share limits.
+     - Limitation, not in CI
+     - The bound of *Channel sharing* for the bank arbiters is proved
+       unbounded with two hosts, weights, ``RATE_BURST`` and ``RATE_WINDOW``
+       below 3, and two fixed settings with 3. With all three free below 4
+       the proof did not finish in 42 minutes. The bound is not shown to be
+       tight, and it does not cover a wait with a relock in it, because the
+       proof does not model how often the write-back buffer offers relocks.
+       ``make formal-bank`` runs the proof, and CI does not, because
+       ``make formal`` already takes about the time CI gives it.
    * - Line and branch coverage
      - Not in CI, not measured on the current design
      - ``make coverage`` is built but is not run by CI, and no run over the

@@ -198,6 +198,10 @@ expects it to swap.
      - Formal proof of the host port at the proof size, unbounded
        (``make formal``, ``formal/README.rst``), and the same checks in the
        front-end unit test (``make test TEST_LIST=formal/props.list``)
+   * - Grant bound :math:`T_b(h)` of the bank arbiters (*Channel sharing*)
+     - Formal proof of the bank arbiter at the proof size, unbounded, with two
+       hosts and weights, ``RATE_BURST`` and ``RATE_WINDOW`` below 3
+       (``make formal-bank``, not in CI, ``formal/README.rst``)
    * - AXI4 rules and reset behaviour of the channels
      - Memory model
    * - Zero wait states on APB, one wait state across the end of reset,
