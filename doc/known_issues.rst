@@ -128,6 +128,15 @@ data corruption or hang.
        ``opt_dff -sat`` crashed now and then on the host-port harness before
        the word-level pass was run ahead of it, and a return of that crash
        fails ``make formal``. ``formal/README.rst`` has the details.
+   * - Run time of ``make formal`` in CI
+     - Not measured in CI
+     - The set needs about 1,800 s of processor time. Run with four jobs on a
+       machine with a load of about 33 on 8 cores, it took 51 minutes, with
+       two proofs stopped by the wall-clock backstop of the time (now
+       3,600 s). With four jobs at two thirds of a core each, as CI's own load
+       gives, it would take about 13 minutes, and at the 3.5-fold slowdown of
+       the CI run in which ``wdrr-share512`` timed out, about 30 minutes.
+       ``formal/README.rst`` has the figures of each task.
    * - Grant bound of the bank arbiters
      - Limitation, not in CI
      - The bound of *Channel sharing* for the bank arbiters is proved
