@@ -43,6 +43,10 @@ module gx_hot_tracker
   localparam int unsigned DROPS_W = 3;
   localparam logic [GX_HIST_W-1:0] BIN_MAX = '1;
 
+  // A sample reaches the merge stage five cycles after its touch, so the
+  // forgets of the last five cycles are kept beside the one arriving now.
+  localparam int unsigned LATE_FORGETS = 5;
+
   typedef logic [HOSTS-1:0][ENTRIES-1:0] host_entries_t;
 
   if (BANKS < 1 || BANKS > 4) begin : g_banks_check
@@ -106,6 +110,13 @@ module gx_hot_tracker
   logic [HOSTS-1:0][GX_POOL_PAGE_W-1:0] table_page;
   logic [HOSTS-1:0][GX_SKETCH_W-1:0] table_estimate;
   logic [DROPS_W-1:0] merge_drops;
+  logic [FAR-1:0] estimate_stale;
+  logic [HOSTS-1:0] table_stale;
+
+  // Forgets of the last cycles
+  logic [LATE_FORGETS-1:0] late_valid;
+  logic [LATE_FORGETS-1:0][GX_HOST_W-1:0] late_host;
+  logic [LATE_FORGETS-1:0][GX_POOL_PAGE_W-1:0] late_page;
 
   // Candidate tables
   host_entries_t entry_valid;
@@ -256,9 +267,40 @@ module gx_hot_tracker
     end
   end
 
+  // Keep the forgets of the last five cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_valid <= '0;
+    end else begin
+      late_valid <= {late_valid[LATE_FORGETS-2:0], forget_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    late_host <= {late_host[LATE_FORGETS-2:0], forget_host};
+    late_page <= {late_page[LATE_FORGETS-2:0], forget_page};
+  end
+
+  // Flag samples whose touch came no later than a forget of their page
+  // Such a touch was translated before the page left the far tier, and its
+  // sample would enter the page again after the forget has cleared it.
+  always_comb begin
+    for (int chan = 0; chan < FAR; chan++) begin
+      estimate_stale[chan] = forget_valid && forget_host == estimate_host[chan] &&
+          forget_page == estimate_page[chan];
+      for (int late = 0; late < LATE_FORGETS; late++) begin
+        if (late_valid[late] && late_host[late] == estimate_host[chan] &&
+            late_page[late] == estimate_page[chan]) begin
+          estimate_stale[chan] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Merge the sketches into one sample per host
   // The sketch that goes first turns every cycle. A sample that loses still
-  // counted in its sketch and histogram, and is counted as dropped.
+  // counted in its sketch and histogram, and is counted as dropped. A stale
+  // sample takes part in the merge like any other but changes no entry.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       turn <= '0;
@@ -279,6 +321,7 @@ module gx_hot_tracker
       end
       pick = (upper != '0) ? upper & (~upper + FAR'(1)) : offer[host] & (~offer[host] + FAR'(1));
       table_valid[host] = offer[host] != '0;
+      table_stale[host] = (pick & estimate_stale) != '0;
       table_page[host] = '0;
       table_estimate[host] = '0;
       for (int chan = 0; chan < FAR; chan++) begin
@@ -348,7 +391,7 @@ module gx_hot_tracker
     ) u_table (
         .clk(clk),
         .rst_n(rst_n),
-        .sample_valid(table_valid[host]),
+        .sample_valid(table_valid[host] && !table_stale[host]),
         .sample_page(table_page[host]),
         .sample_estimate(table_estimate[host]),
         .epoch_start(estimate_start[0]),

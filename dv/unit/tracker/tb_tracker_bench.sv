@@ -119,6 +119,8 @@ module tb_tracker_bench
   read_t reads[$];
   int confirms[$];
   int confirms_seen = 0;
+  // Cycle of the last forget of each host and page
+  int last_forget[longint];
   gx_hot_entry_t table_read[][];
   bit table_read_done[][];
 
@@ -132,6 +134,7 @@ module tb_tracker_bench
   int exact_reads = 0;
   int replacements = 0;
   int refused = 0;
+  int stale_samples = 0;
   int collisions = 0;
   int partial_collisions = 0;
   int traffic_reads = 0;
@@ -381,6 +384,7 @@ module tb_tracker_bench
     forget_host  = GX_HOST_W'(host);
     forget_page  = GX_POOL_PAGE_W'(page);
     confirms.push_back(cycle + CONFIRM_LAG);
+    last_forget[page_key(host, page)] = cycle;
     if (model.holds(host, page)) begin
       forgets_hit++;
     end else begin
@@ -388,6 +392,17 @@ module tb_tracker_bench
     end
     model.forget(host, page);
   endtask
+
+  function automatic longint page_key(int host, int page);
+    return (longint'(host) << PAGE_W) | longint'(page);
+  endfunction
+
+  // A touch made no later than a forget of its page reaches the table after
+  // the forget, and counts in its sketch and histogram only
+  function automatic bit forgotten_since(int host, int page, int touch_cycle);
+    longint key = page_key(host, page);
+    return last_forget.exists(key) && last_forget[key] >= touch_cycle;
+  endfunction
 
   // Apply the touches and advances up to a cycle, with coverage of the rule taken
   task automatic drain(int last);
@@ -398,6 +413,11 @@ module tb_tracker_bench
           int host = event_now.host;
           bit present = model.holds(host, event_now.page);
           bit full = 1'b1;
+          if (forgotten_since(host, event_now.page, event_now.cycle)) begin
+            void'(model.count_sample(host, event_now.page, event_now.chan));
+            stale_samples++;
+            continue;
+          end
           for (int entry = 0; entry < entry_count; entry++) begin
             if (!model.candidates[host][entry].valid) full = 1'b0;
           end
@@ -425,6 +445,7 @@ module tb_tracker_bench
 
   task automatic model_reset();
     events.delete();
+    last_forget.delete();
     model.reset();
   endtask
 
@@ -710,6 +731,47 @@ module tb_tracker_bench
       end
     end
     compare_tables(phase, 1'b1);
+  endtask
+
+  // One touch of a page, then its forget 0 to 8 cycles later
+  // The touch reaches the table six cycles after it is made, so a forget in
+  // the same cycle or up to five cycles later clears the table before the
+  // sample arrives, and the sample must not enter the page again.
+  task automatic run_late_samples(string phase);
+    int host = 1 % HOSTS;
+    int chan = 0;
+    for (int offset = 0; offset <= 8; offset++) begin
+      int page = pool[host][chan][POOL_PAGES-1-offset];
+      int bank = bank_of(page);
+      bit held = 1'b0;
+      for (int step = 0; step < 16; step++) begin
+        drain(cycle - READ_LAG);
+        drain(cycle - FORGET_LAG);
+        if (step == offset) issue_forget(host, page);
+        if (step == 0) begin
+          drive_touch(bank, host, page, chan);
+          model_touch(host, page, chan);
+        end
+        tick();
+      end
+      compare_tables($sformatf("%s, forget %0d cycles after the touch", phase, offset), 1'b1);
+      for (int index = 0; index < entry_count; index++) begin
+        if (table_read[host][index].valid && int'(table_read[host][index].page) == page) begin
+          held = 1'b1;
+        end
+      end
+      $display("%0d: %s: forget %0d cycles after the touch, page %s the table", cycle, phase,
+               offset, held ? "back in" : "out of");
+      check(held == model.holds(host, page), $sformatf(
+            "%s: forget %0d cycles after the touch, page %0h %s the table",
+            phase,
+            offset,
+            page,
+            model.holds(
+                host, page
+            ) ? "in" : "out of"
+            ));
+    end
   endtask
 
   // Touches of one page around an advance
@@ -1065,6 +1127,7 @@ module tb_tracker_bench
     advance("exact epoch 1");
     compare_tables("fresh epoch", 1'b1);
     run_forget_sweep("forget sweep, empty table");
+    run_late_samples("late samples");
     run_traffic("exact, dense", TRAFFIC_EXACT, 8000, 95, 50, 30, 4200);
     compare_tables("exact, dense", 1'b1);
     run_traffic("exact, sparse", TRAFFIC_EXACT, 4000, 15, 50, 80, 100);
@@ -1118,6 +1181,8 @@ module tb_tracker_bench
     $display("coverage: forgets of the smallest entry %0d, of a page inserted that cycle %0d",
              forgets_of_smallest, forgets_of_inserts);
     $display("coverage: reads in traffic %0d, of them compared %0d", traffic_reads, exact_reads);
+    $display("coverage: samples that reached the table after a forget of their page %0d",
+             stale_samples);
     check(replacements > 50 && refused > 50, "full tables replaced and refused samples");
     check(collisions > 10 && partial_collisions > 10, "pages shared counters in some or all rows");
     check(forgets_hit > 5 && forgets_missed > 2, "forgets of held and absent pages");
@@ -1126,6 +1191,7 @@ module tb_tracker_bench
     check(forgets_racing > 20 && forgets_of_smallest > 10 && forgets_of_inserts > 3,
           "forgets met samples in flight");
     check(exact_reads > 1000, "reads in traffic compared");
+    check(stale_samples > 10, "samples met a forget of their page in flight");
     check(row_read_write_clashes == 0, $sformatf(
           "%0d row reads at an address written in that cycle", row_read_write_clashes));
     $display("%0d passed, %0d failed", checks - failures, failures);
