@@ -219,6 +219,7 @@ module gx_policy
   logic [HOST_INDEX_W-1:0] done_host_index;
   gx_tier_e done_tier;
   logic done_auto;
+  logic forget_pinned;
   logic done_committed;
   logic done_failed_pin;
 
@@ -586,8 +587,12 @@ module gx_policy
   assign done_failed_pin = !done_auto && flight_op[done_index] == GX_CMD_PIN &&
       (done.status == GX_MDONE_ABORTED || done.status == GX_MDONE_REFUSED);
 
-  // Forget a promoted page, whatever the outcome
-  assign forget_valid = done_valid && done.reason == GX_MREQ_PROMOTE;
+  // Forget a promoted page whatever the outcome, and a page pinned to near
+  // A pinned page is not offered while pinned, but after an unpin it would
+  // be a candidate again although it is near.
+  assign forget_pinned = done.reason == GX_MREQ_PIN && done.dst_tier == GX_TIER_NEAR &&
+      (done_committed || done.status == GX_MDONE_IN_PLACE);
+  assign forget_valid = done_valid && (done.reason == GX_MREQ_PROMOTE || forget_pinned);
   assign forget_host = done.host;
   assign forget_page = done.page;
 
@@ -775,7 +780,7 @@ module gx_policy
 
   a_forget_promotion :
   assert property (@(posedge clk) disable iff (!rst_n)
-    forget_valid |-> done_auto && done_tier == GX_TIER_NEAR);
+    forget_valid |-> done_tier == GX_TIER_NEAR && (done_auto || flight_op[done_index] == GX_CMD_PIN));
 
   a_issue_pin_slot :
   assert property (@(posedge clk) disable iff (!rst_n)

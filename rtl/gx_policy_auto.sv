@@ -29,7 +29,7 @@ module gx_policy_auto
     input logic insert_valid,
     input logic [GX_POOL_PAGE_W-1:0] insert_page,
 
-    // Ended promotions, and the tracker's confirmation of each removal
+    // Ended promotions and pins to near, and the tracker's confirmation
     input logic forget_valid,
     input logic [GX_POOL_PAGE_W-1:0] forget_page,
     input logic forget_done,
@@ -430,10 +430,14 @@ module gx_policy_auto
   );
 
   // A swap takes its page only while the host still needs it
+  // The host must also still keep the page that the swap makes room for. It
+  // can lose it to a command, to the rising bound or to an epoch advance while
+  // the take or the demotion waits, and the demotion would then spend budget
+  // with no promotion after it.
   always_comb begin
     for (int host = 0; host < HOSTS; host++) begin
       swap_needed[host] = regs.swap_enable && at_cap[host] && budget_two[host] &&
-          above_reserve[host];
+          above_reserve[host] && best_valid[host];
     end
   end
 
@@ -536,7 +540,7 @@ module gx_policy_auto
     s2_round_up <= round_up;
   end
 
-  // Keep each ended promotion until the tracker confirms its removal
+  // Keep each forgotten page until the tracker confirms its removal
   // The flight table drops a page at its end, but the tracker removes it from
   // the candidate table a cycle later, and reads already under way can still
   // return it. The page is compared here until the confirmation, after which

@@ -807,15 +807,18 @@ module gx_tiering_tb;
             (mdone.status == GX_MDONE_ABORTED || mdone.status == GX_MDONE_REFUSED)) begin
           m_pinned.delete(mdone.page);
         end
-        // A page is near after its promotion, until a demotion commits
-        if (mdone.reason == GX_MREQ_PROMOTE &&
+        // A page is near after a move to near, until a demotion commits
+        if (mdone.dst_tier == GX_TIER_NEAR &&
             (mdone.status == GX_MDONE_COMMITTED || mdone.status == GX_MDONE_IN_PLACE)) begin
           m_promoted[mdone.page] = cycle;
         end
         if (mdone.dst_tier == GX_TIER_FAR && mdone.status == GX_MDONE_COMMITTED) begin
           m_promoted.delete(mdone.page);
         end
-        if (mdone.reason == GX_MREQ_PROMOTE) begin
+        // Every promotion end, and a pin that leaves its page near, forgets it
+        if (mdone.reason == GX_MREQ_PROMOTE || (mdone.reason == GX_MREQ_PIN &&
+            mdone.dst_tier == GX_TIER_NEAR && (mdone.status == GX_MDONE_COMMITTED ||
+            mdone.status == GX_MDONE_IN_PLACE))) begin
           forget_t expected;
           expected.host  = host;
           expected.page  = mdone.page;
@@ -1914,6 +1917,97 @@ module gx_tiering_tb;
     check_status("forget window", 1'b1);
   endtask
 
+  // A swap whose kept page is pinned before the demotion is sent
+  // With ENABLE clear the swap waits for its take. The pin command is queued
+  // first, so once ENABLE is set it is decided ahead of the demotion, and the
+  // pinned page can no longer be promoted.
+  task automatic test_swap_partner();
+    localparam int unsigned HOST = 2;
+    page_t kept;
+    page_t cold;
+    logic [7:0] id;
+    longint unsigned budget;
+    $display("[%0d] test: a swap whose kept page is pinned", cycle);
+    run_quota(HOST, 1, 3, 10);
+    shape_histogram(HOST, 0, headroom_of(HOST, free_now()));
+    advance_epoch("swap partner");
+    fill_near(HOST, 3);
+    kept = page_of(HOST, 10);
+    cold = page_of(HOST, 0);
+
+    // Let the swap start and wait for its take
+    set_enable(1'b0);
+    u_tracker.put(HOST, 10, kept, 1000);
+    u_scanner.push(HOST, cold, 3);
+    clear_counts();
+    budget = m_budget_left[HOST];
+    set_policy(PROMOTE | SWAP);
+    repeat (1200) @(posedge clk);
+    check(requests.size() == 0, "nothing requested while ENABLE is clear");
+
+    // Pin the kept page in place ahead of the take
+    engine_hold_page[kept] = 1'b1;
+    push_command(OP_PIN, kept, GX_TIER_FAR, 0, 0, 0, 0, id);
+    set_enable(1'b1);
+    wait_request(kept, GX_MREQ_PIN, 400, "pin of the kept page");
+    release_page(kept, GX_MDONE_IN_PLACE);
+    wait_completion(id, ST_DONE, $sformatf("pin of page %0d", kept));
+    repeat (1500) @(posedge clk);
+    check(!requested(cold, GX_MREQ_DEMOTE) && swap_demotions[HOST] == 0, $sformatf(
+          "no swap demotion once the kept page %0d is pinned (%0d)", kept, swap_demotions[HOST]));
+    check(!requested(kept, GX_MREQ_PROMOTE), "the pinned page is not promoted");
+    check(m_budget_left[HOST] == budget, $sformatf(
+          "host %0d keeps its budget of %0d (%0d)", HOST, budget, m_budget_left[HOST]));
+    set_policy(0);
+    wait_engine_idle(2000);
+    forget_drops();
+    check_forgets("swap partner");
+    check_status("swap partner", 1'b1);
+  endtask
+
+  // A candidate pinned to near, then unpinned in the same epoch
+  // The page keeps a high count in the candidates while its pin runs, so the
+  // walk reaches it again as soon as promotions are enabled after the unpin.
+  task automatic test_pin_unpin();
+    localparam int unsigned HOST = 5;
+    localparam int unsigned ENTRY = 3;
+    page_t page;
+    logic [7:0] id;
+    $display("[%0d] test: a candidate pinned to near and unpinned", cycle);
+    run_quota(HOST, 0, 64, 40);
+    shape_histogram(HOST, 0, headroom_of(HOST, free_now()));
+    advance_epoch("pin and unpin");
+    clear_counts();
+    page = page_of(HOST, 300);
+    u_tracker.put(HOST, ENTRY, page, 5000);
+
+    // Pin the page to near and commit its move
+    engine_hold_page[page] = 1'b1;
+    push_command(OP_PIN, page, GX_TIER_NEAR, 0, 0, 0, 0, id);
+    wait_request(page, GX_MREQ_PIN, 200, "pin to near");
+    release_page(page, GX_MDONE_COMMITTED);
+    wait_completion(id, ST_DONE, $sformatf("pin of page %0d to near", page));
+    check(!u_tracker.offered.exists(page), $sformatf(
+          "page %0d left the candidates when its pin to near ended", page));
+
+    // Lift the pin and let the walk run
+    push_command(OP_UNPIN, page, GX_TIER_FAR, 0, 0, 0, 0, id);
+    wait_completion(id, ST_DONE, $sformatf("unpin of page %0d", page));
+    set_policy(PROMOTE);
+    repeat (700) @(posedge clk);
+    check(count_page_requests(page, GX_MREQ_PROMOTE) == 0, $sformatf(
+          "near page %0d is not promoted after its unpin (%0d requests)",
+          page,
+          count_page_requests(
+              page, GX_MREQ_PROMOTE
+          )
+          ));
+    set_policy(0);
+    wait_engine_idle(2000);
+    check_forgets("pin and unpin");
+    check_status("pin and unpin", 1'b1);
+  endtask
+
   // Random traffic with every request checked by the model
   task automatic random_quotas();
     longint unsigned reserve_left;
@@ -2145,6 +2239,10 @@ module gx_tiering_tb;
     test_settle();
     reset_block();
     test_forget_window();
+    reset_block();
+    test_pin_unpin();
+    reset_block();
+    test_swap_partner();
     reset_block();
     test_random();
     test_reset_in_traffic();
