@@ -303,16 +303,11 @@ data corruption or hang.
        longest of 48 misses takes 217 cycles and the test passes. The small
        test stays in ``dv/tests.list`` marked as a known issue.
    * - Policy actions on a page that changed in flight
-     - Weakness found by reading the RTL, not simulated
-     - Three windows let the policy engine spend budget on a page whose state
-       has just changed. None moves data wrongly, because the migration
-       engine answers a promotion of a near page with ``IN_PLACE``. A waiting
-       swap and its held demotion do not check the host's kept page again, so
-       if that page leaves first (pinned by a command, fallen below the bound
-       or cleared at an epoch advance) the demotion is still sent with no
-       promotion after it. Accesses translated just before a promotion commits
-       can reach the candidate table a cycle or two after the forget has
-       cleared the page, which re-enters it as a candidate and can promote it
-       again. A pin to near ends without a forget, so after an unpin in the
-       same epoch the near page stays a candidate. No test exercises these
-       windows.
+     - Weakness by design, not simulated
+     - Once a swap demotion has been sent, the host's kept page can still
+       leave before the promotion that the demotion makes room for (pinned by
+       a command, fallen below the bound or cleared at an epoch advance). The
+       demotion has then used its unit of budget with no promotion after it.
+       A migration already requested is not taken back, so the engine only
+       drops a swap whose kept page leaves before its demotion is sent (see
+       *Policy engine* in the microarchitecture). No data moves wrongly.

@@ -437,6 +437,19 @@ cycles after it arrives, whether or not the page was in the table. From the
 cycle after the confirmation, no candidate read returns the page until a new
 sample enters it again.
 
+A forget can overtake samples of its page. An access translated just before a
+promotion commits leaves a touch that reaches the merge up to five cycles after
+the forget, by which time the entry is already cleared, and the sample would
+enter the now near page again. The tracker therefore keeps the forgets of the
+last five cycles in a shift register and compares them, with the forget of
+the current cycle, with the host and page of each estimate at the merge. A
+sample that matches takes part in the merge like any other, so drops are
+counted as before, and it counts in its sketch and histogram, but it changes no
+entry. A touch made in the cycle of a forget or up to five cycles before it
+therefore never enters the page again, and a touch made after the forget
+enters it as usual. The rule also applies after a promotion that failed, where
+the page stays far and comes back with its next sample.
+
 An epoch advance travels down the pipeline as a marker beside the touches of
 its cycle. The sketch clears its written-counter register when the marker
 reaches the read stage, and older samples ahead of it stop writing and
@@ -459,7 +472,8 @@ at the match stage, so every sample counts in the epoch of its touch.
    * - 4
      - Row write, written-counter bits set, minimum of the rows
    * - 5
-     - Histogram count, merge of the sketches per host
+     - Histogram count, merge of the sketches per host, compare with the
+       recent forgets
    * - 6
      - Page compare with 64 entries, two lowest free entries
    * - 7
@@ -566,6 +580,21 @@ a page that has just been promoted can be demoted like any other near page.
 With the confirmation two cycles after the forget, at most two pages wait in
 the list. An assertion checks that a forget never finds the list full and that
 every confirmation has a page to drop.
+
+A pin to near that ends with its page near (committed or in place) sends a
+forget as well, and the page passes the leaving list like a promoted one. The
+pin compare hides the page only while it is pinned, and without the forget an
+unpin in the same epoch would leave a near page among the candidates, to be
+promoted again for nothing. A pin that fails leaves the page far and in the
+table.
+
+A swap needs the host's kept page from the moment it starts until its
+demotion is sent. A host counts as needing a swap only while it has a kept
+page, so a waiting swap and a held swap demotion are dropped when the host
+loses it, whether to a command that requests a migration of the page, to the
+rising bound or to an epoch advance. Otherwise the demotion would spend budget
+with no promotion to follow. A different page kept in its place keeps the swap
+going. The taken cold page is dropped like any other that is no longer needed.
 
 Channel
 -------
