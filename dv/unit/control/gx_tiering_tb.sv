@@ -500,6 +500,7 @@ module gx_tiering_tb;
   int unsigned promotions[HOSTS];
   int unsigned cap_demotions[HOSTS];
   int unsigned swap_demotions[HOSTS];
+  int unsigned late_reads;
   int unsigned takes_seen[HOSTS];
 
   function automatic longint signed headroom_of(int unsigned host, longint unsigned free_value);
@@ -698,12 +699,6 @@ module gx_tiering_tb;
         void'(m_free_recent.pop_front());
       end
 
-      // Candidate counts as the engine read them
-      if (cand_data_valid && cand_data.valid) begin
-        m_read_count[cand_data.page] = 32'(cand_data.count);
-        m_read_host[cand_data.page]  = 32'(cand_data_host);
-      end
-
       // Cold takes
       for (int host = 0; host < HOSTS; host++) begin
         if (cold_take[host]) begin
@@ -761,6 +756,20 @@ module gx_tiering_tb;
       end
       if (mreq_valid) begin
         check(mreq == request_shown.request, "a request holds until it is taken");
+      end
+
+      // Candidate counts as the engine read them
+      // A read that returns in the cycle a request is shown came after its
+      // decision, so it is taken only after the request has been checked.
+      if (cand_data_valid && cand_data.valid) begin
+        if (mreq_valid && mreq.reason == GX_MREQ_PROMOTE && mreq.page == cand_data.page &&
+            m_read_count.exists(
+                cand_data.page
+            ) && 32'(cand_data.count) != m_read_count[cand_data.page]) begin
+          late_reads++;
+        end
+        m_read_count[cand_data.page] = 32'(cand_data.count);
+        m_read_host[cand_data.page]  = 32'(cand_data_host);
       end
       request_waiting = mreq_valid && !mreq_ready;
       if (mreq_valid && mreq_ready) begin
@@ -2170,6 +2179,8 @@ module gx_tiering_tb;
     end
     $display("[%0d] random traffic: %0d promotions, %0d automatic demotions", cycle,
              total_promotions, total_demotions);
+    $display("[%0d] random traffic: %0d reads of a promoted page changed its count as it was shown",
+             cycle, late_reads);
     check(total_promotions > 20, $sformatf("random traffic promotes (%0d)", total_promotions));
     check(total_demotions > 5, $sformatf("random traffic demotes (%0d)", total_demotions));
     check_forgets("random");
