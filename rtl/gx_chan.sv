@@ -22,6 +22,7 @@ module gx_chan
     input  logic     [CFG.banks+1:0] creq_valid,
     output logic     [CFG.banks+1:0] creq_ready,
     input  gx_creq_t [CFG.banks+1:0] creq,
+    output logic     [CFG.hosts-1:0] creq_host_ready,
     output logic                     cres_valid,
     output gx_cres_t                 cres,
 
@@ -634,6 +635,7 @@ module gx_chan
       .creq_valid(creq_valid),
       .creq_ready(creq_ready),
       .creq(creq),
+      .creq_host_ready(creq_host_ready),
       .token_push(read_move),
       .token_caddr(read_entry.caddr),
       .token_slot(read_entry.slot),

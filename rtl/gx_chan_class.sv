@@ -15,6 +15,7 @@ module gx_chan_class
     input  logic     [CFG.banks+1:0] creq_valid,
     output logic     [CFG.banks+1:0] creq_ready,
     input  gx_creq_t [CFG.banks+1:0] creq,
+    output logic     [CFG.hosts-1:0] creq_host_ready,
 
     // Copy reads from tokens
     input  logic                                   token_push,
@@ -315,6 +316,8 @@ module gx_chan_class
       list_read_request[p] = table_read_request[p] && !creq[p].charge_valid;
     end
   end
+
+  assign creq_host_ready = queue_room;
 
   // Move one charged table read a cycle into its host's queue
   gx_rr_arb #(
@@ -865,7 +868,8 @@ module gx_chan_class
 `ifndef SYNTHESIS
     a_creq_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-      creq_valid[p] && !creq_ready[p] |=> creq_valid[p] && $stable(
+      creq_valid[p] && !creq_ready[p] && !(table_read_request[p] && creq[p].charge_valid
+          && !queue_room[HOST_W'(creq[p].charge_host)]) |=> creq_valid[p] && $stable(
         creq[p]
     ));
 `endif

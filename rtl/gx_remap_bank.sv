@@ -51,6 +51,7 @@ module gx_remap_bank
     output logic [NN-1:0] creq_valid,
     input logic [NN-1:0] creq_ready,
     output gx_creq_t [NN-1:0] creq,
+    input logic [NN-1:0][CFG.hosts-1:0] creq_host_ready,
     input logic [NN-1:0] cres_valid,
     input gx_cres_t [NN-1:0] cres,
 
@@ -463,6 +464,7 @@ module gx_remap_bank
       .creq_valid(creq_valid),
       .creq_ready(creq_ready),
       .creq(creq),
+      .creq_host_ready(creq_host_ready),
       .cres_valid(cres_valid),
       .cres(cres),
       .locked_fault_valid(locked_fault_valid),

@@ -111,6 +111,7 @@ module gx_top
   logic [Banks-1:0][Hosts-1:0] mop_ready;
   logic [Banks-1:0][NearChans-1:0] walker_creq_valid;
   logic [Banks-1:0][NearChans-1:0] walker_creq_ready;
+  logic [Banks-1:0][NearChans-1:0][Hosts-1:0] walker_creq_host_ready;
   gx_creq_t [Banks-1:0][NearChans-1:0] walker_creq;
   logic [Banks-1:0][Hosts-1:0] bank_terr_valid;
   logic [Banks-1:0][Hosts-1:0] bank_terr_ready;
@@ -132,6 +133,10 @@ module gx_top
   logic [Chans-1:0][Banks-1:0][Hosts-1:0] chan_xq_release;
   logic [Chans-1:0][ClassPorts-1:0] creq_valid;
   logic [Chans-1:0][ClassPorts-1:0] creq_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // The far channels take no table reads.
+  logic [Chans-1:0][Hosts-1:0] creq_host_ready;
+  // verilator lint_on UNUSEDSIGNAL
   gx_creq_t [Chans-1:0][ClassPorts-1:0] creq;
   logic [Chans-1:0] cres_valid;
   gx_cres_t [Chans-1:0] cres;
@@ -327,6 +332,7 @@ module gx_top
         .creq_valid(walker_creq_valid[b]),
         .creq_ready(walker_creq_ready[b]),
         .creq(walker_creq[b]),
+        .creq_host_ready(walker_creq_host_ready[b]),
         .cres_valid(cres_valid[NearChans-1:0]),
         .cres(cres[NearChans-1:0]),
         .terr_valid(bank_terr_valid[b]),
@@ -361,6 +367,7 @@ module gx_top
         assign creq_valid[c][b] = walker_creq_valid[b][c];
         assign creq[c][b] = walker_creq[b][c];
         assign walker_creq_ready[b][c] = creq_ready[c][b];
+        assign walker_creq_host_ready[b][c] = creq_host_ready[c];
       end else begin : g_no_walker
         assign creq_valid[c][b] = 1'b0;
         assign creq[c][b] = '0;
@@ -405,6 +412,7 @@ module gx_top
         .creq_valid(creq_valid[c]),
         .creq_ready(creq_ready[c]),
         .creq(creq[c]),
+        .creq_host_ready(creq_host_ready[c]),
         .cres_valid(cres_valid[c]),
         .cres(cres[c]),
         .slot_view(slot_view),

@@ -73,6 +73,7 @@ module gx_walker
     output logic [NN-1:0] creq_valid,
     input logic [NN-1:0] creq_ready,
     output gx_creq_t [NN-1:0] creq,
+    input logic [NN-1:0][CFG.hosts-1:0] creq_host_ready,
     input logic [NN-1:0] cres_valid,
     input gx_cres_t [NN-1:0] cres,
 
@@ -104,18 +105,26 @@ module gx_walker
   localparam int unsigned INIT_TAGS = 1 << INIT_TAG_W;
   localparam int unsigned STEP_HIGH_W = STEP_W - INIT_TAG_W;
 
+  localparam int unsigned MSHRS = CFG.mshrs;
+  localparam int unsigned MSHR_INDEX_W = (MSHRS > 1) ? $clog2(MSHRS) : 1;
+
   typedef struct packed {
-    logic [GX_MSHR_W-1:0]  mshr;
     logic [GX_TLINE_W-1:0] tline;
     logic [GX_HOST_W-1:0]  host;
   } fetch_t;
 
-  logic [NN-1:0] fetch_push;
-  logic [NN-1:0] fetch_push_ready;
-  logic [NN-1:0] fetch_head_valid;
-  logic [NN-1:0] fetch_pop;
-  fetch_t [NN-1:0] fetch_head;
-  fetch_t fetch_entry;
+  logic fetch_push;
+  logic [MSHRS-1:0] fetch_pending;
+  fetch_t [MSHRS-1:0] fetch_entry;
+  logic [MSHRS-1:0] fetch_accept;
+  logic [NN-1:0][MSHRS-1:0] fetch_eligible;
+  logic [NN-1:0][MSHRS-1:0] fetch_grant;
+  logic [NN-1:0][MSHR_INDEX_W-1:0] fetch_grant_index;
+  logic [NN-1:0] fetch_pick_valid;
+  fetch_t [NN-1:0] fetch_pick;
+  logic [NN-1:0] read_shown;
+  logic [NN-1:0][MSHR_INDEX_W-1:0] read_shown_mshr;
+  logic [NN-1:0] read_blocked;
   logic lookup_hit;
   logic [GX_WB_W-1:0] lookup_index;
 
@@ -198,32 +207,78 @@ module gx_walker
   // Look the fetched line up in the write-back buffer
   // The line cannot enter the buffer while its MSHR waits, because it is
   // not cached then, so a single check when the miss is made is enough.
-  assign fetch_entry = '{mshr: fetch_mshr, tline: fetch_tline, host: fetch_host};
+  assign fetch_push = fetch_valid && !lookup_hit;
   assign buffer_hit_valid = lookup_hit;
   assign buffer_hit_mshr = fetch_mshr;
   assign buffer_hit_index = lookup_index;
 
-  for (genvar chan = 0; chan < NN; chan++) begin : g_fetch
-    assign fetch_push[chan] = fetch_valid && !lookup_hit && table_chan(
-        fetch_tline[0]
-    ) == GX_NEAR_W'(chan);
+  // Table reads waiting, one flag per MSHR
+  // A read stays pending until the class accepts it. A read refused because
+  // its host's class queue is full can be replaced in the channel register by
+  // the read of another host, so one host's full queue never holds back the
+  // reads of the others.
+  always_comb begin
+    fetch_accept = '0;
+    for (int chan = 0; chan < NN; chan++) begin
+      if (read_shown[chan] && creq_ready[chan]) begin
+        fetch_accept[read_shown_mshr[chan]] = 1'b1;
+      end
+    end
+  end
 
-    gx_fifo #(
-        .T(fetch_t),
-        .DEPTH(CFG.mshrs)
-    ) u_fetch_queue (
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_pending <= '0;
+      fetch_entry   <= '0;
+    end else begin
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        if (fetch_push && fetch_mshr[MSHR_INDEX_W-1:0] == MSHR_INDEX_W'(mshr)) begin
+          fetch_pending[mshr] <= 1'b1;
+          fetch_entry[mshr]   <= '{tline: fetch_tline, host: fetch_host};
+        end else if (fetch_accept[mshr]) begin
+          fetch_pending[mshr] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Find the reads whose host has class queue room
+  // The read in the channel register is left out, so it is never loaded
+  // twice.
+  always_comb begin
+    for (int chan = 0; chan < NN; chan++) begin
+      read_shown[chan] = creq_valid[chan] && creq[chan].kind == GX_CLS_TABLE_READ;
+      read_shown_mshr[chan] = creq[chan].source[MSHR_INDEX_W-1:0];
+      read_blocked[chan] = read_shown[chan] && !creq_ready[chan]
+          && !creq_host_ready[chan][creq[chan].charge_host[gx_log2(CFG.hosts)-1:0]];
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        fetch_eligible[chan][mshr] = fetch_pending[mshr] &&
+            table_chan(fetch_entry[mshr].tline[0]) == GX_NEAR_W'(chan) &&
+            creq_host_ready[chan][fetch_entry[mshr].host[gx_log2(CFG.hosts)-1:0]] &&
+            !(read_shown[chan] && read_shown_mshr[chan] == MSHR_INDEX_W'(mshr));
+      end
+    end
+  end
+
+  for (genvar chan = 0; chan < NN; chan++) begin : g_fetch
+    gx_rr_arb #(
+        .N(MSHRS)
+    ) u_fetch_arb (
         .clk(clk),
         .rst_n(rst_n),
-        .push_valid(fetch_push[chan]),
-        .push_ready(fetch_push_ready[chan]),
-        .push_data(fetch_entry),
-        .pop_valid(fetch_head_valid[chan]),
-        .pop_ready(fetch_pop[chan]),
-        .pop_data(fetch_head[chan]),
-        // verilator lint_off PINCONNECTEMPTY
-        .count()
-        // verilator lint_on PINCONNECTEMPTY
+        .request(fetch_eligible[chan]),
+        .advance(load_fetch[chan]),
+        .grant(fetch_grant[chan]),
+        .grant_index(fetch_grant_index[chan]),
+        .grant_valid(fetch_pick_valid[chan])
     );
+
+    always_comb begin
+      fetch_pick[chan] = '0;
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        fetch_pick[chan] |= fetch_grant[chan][mshr] ? fetch_entry[mshr] : '0;
+      end
+    end
 
     // Table read data, one line per MSHR
     gx_ram_1r1w #(
@@ -352,7 +407,7 @@ module gx_walker
     issue_chan_ready = 1'b0;
     for (int chan = 0; chan < NN; chan++) begin
       if (issue_chan == GX_NEAR_W'(chan)) begin
-        issue_chan_ready = !creq_valid[chan] && (prefer_write[chan] || !fetch_head_valid[chan]);
+        issue_chan_ready = !creq_valid[chan] && (prefer_write[chan] || !fetch_pick_valid[chan]);
       end
     end
   end
@@ -365,11 +420,11 @@ module gx_walker
       slot_free[chan] = !creq_valid[chan] || creq_ready[chan];
       load_init[chan] = init_active && init_line_valid && init_step_free && init_chan_match[chan]
           && slot_free[chan];
-      load_fetch[chan] = !init_active && fetch_head_valid[chan] && slot_free[chan]
+      load_fetch[chan] = !init_active && fetch_pick_valid[chan]
+          && (slot_free[chan] || read_blocked[chan])
           && !(issue_valid && prefer_write[chan] && issue_chan == GX_NEAR_W'(chan))
           && !(issue_start && issue_chan == GX_NEAR_W'(chan))
           && !(issue_loading && issue_chan_q == GX_NEAR_W'(chan));
-      fetch_pop[chan] = load_fetch[chan];
 
       creq_next[chan] = '0;
       creq_next[chan].unit = GX_SRC_WALKER;
@@ -390,10 +445,10 @@ module gx_walker
         end
       end else begin
         creq_next[chan].kind = GX_CLS_TABLE_READ;
-        creq_next[chan].caddr = table_caddr(fetch_head[chan].tline, regs.table_base);
-        creq_next[chan].source = {GX_BANK_W'(BANK), INDEX_W'(fetch_head[chan].mshr)};
+        creq_next[chan].caddr = table_caddr(fetch_pick[chan].tline, regs.table_base);
+        creq_next[chan].source = {GX_BANK_W'(BANK), INDEX_W'(fetch_grant_index[chan])};
         creq_next[chan].charge_valid = 1'b1;
-        creq_next[chan].charge_host = fetch_head[chan].host;
+        creq_next[chan].charge_host = fetch_pick[chan].host;
       end
     end
   end
@@ -653,14 +708,41 @@ module gx_walker
   end
 
 `ifndef SYNTHESIS
-  a_fetch_space :
-  assert property (@(posedge clk) disable iff (!rst_n) (fetch_push & ~fetch_push_ready) == '0);
-
-  a_creq_stable :
+  a_fetch_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    creq_valid[0] && !creq_ready[0] |=> creq_valid[0] && $stable(
-      creq[0]
-  ));
+    fetch_push |-> !fetch_pending[fetch_mshr[MSHR_INDEX_W-1:0]]);
+
+  a_fetch_mshr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_push |-> int'(fetch_mshr) < MSHRS);
+
+  for (genvar chan = 0; chan < NN; chan++) begin : g_creq_checks
+    a_creq_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      creq_valid[chan] && !creq_ready[chan] && !read_blocked[chan] |=> creq_valid[chan] && $stable(
+        creq[chan]
+    ));
+
+    a_creq_replace_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      read_blocked[chan] |=> creq_valid[chan] && creq[chan].kind == GX_CLS_TABLE_READ);
+
+    a_read_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      read_shown[chan] |-> fetch_pending[read_shown_mshr[chan]]);
+
+    a_read_host_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      load_fetch[chan] |-> creq_host_ready[chan][fetch_pick[chan].host[gx_log2(
+        CFG.hosts
+    )-1:0]]);
+
+    a_blocked_read_yields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      read_blocked[chan] && fetch_pick_valid[chan] && !init_active && !issue_valid
+          && !issue_loading |=> read_shown[chan] && !$stable(
+        read_shown_mshr[chan]
+    ));
+  end
 
   a_one_load :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

@@ -1037,3 +1037,71 @@ task automatic test_bank_burst_floor();
   regs.rate_burst = GX_RATE_BURST_W'(saved);
   wait_cycles(4);
 endtask
+
+// Table reads of one host while another host's class queue stays full
+// The blocked host misses first, so its reads reach the walker ahead of the
+// others. Every read of the other host must still be accepted while the
+// blocked host is refused.
+task automatic test_walker_host_blocked();
+  int blocked_host;
+  int free_host;
+  int blocked_lines[$];
+  int free_lines[$];
+  int ready_saved;
+  int host_saved;
+  blocked_host = 0;
+  free_host = 1;
+  ready_saved = memory_ready_percent;
+  host_saved = host_ready_percent;
+  memory_ready_percent = 100;
+  host_ready_percent = 100;
+  host_ready_force_low[blocked_host] = 1'b1;
+
+  // Pick lines of channel 0 that were never read, so each one misses there
+  for (int tries = 0; tries < 64 && blocked_lines.size() < 4; tries++) begin
+    int tline;
+    tline = fresh_line(blocked_host);
+    if (!memory_reads.exists(tline) && tline % NN == 0) begin
+      blocked_lines.push_back(tline);
+    end
+  end
+  for (int tries = 0; tries < 64 && free_lines.size() < 4; tries++) begin
+    int tline;
+    tline = fresh_line(free_host);
+    if (!memory_reads.exists(tline) && tline % NN == 0) begin
+      free_lines.push_back(tline);
+    end
+  end
+  check(blocked_lines.size() == 4 && free_lines.size() == 4, "unread lines for the blocked test");
+
+  // Miss on the blocked host first, then on the free one
+  foreach (blocked_lines[index]) begin
+    issue(blocked_host, 1'b0, page_of(blocked_lines[index], index), 0);
+  end
+  wait_cycles(20);
+  foreach (free_lines[index]) begin
+    issue(free_host, 1'b0, page_of(free_lines[index], index), 0);
+  end
+  wait_cycles(200);
+
+  foreach (free_lines[index]) begin
+    check(memory_reads.exists(free_lines[index]), $sformatf(
+          "table read of line %0d passed the blocked host", free_lines[index]));
+  end
+  foreach (blocked_lines[index]) begin
+    check(!memory_reads.exists(blocked_lines[index]), $sformatf(
+          "table read of line %0d held while its host is refused", blocked_lines[index]));
+  end
+
+  // Release the blocked host and let its misses finish
+  host_ready_force_low[blocked_host] = 1'b0;
+  wait_idle("blocked host released");
+  foreach (blocked_lines[index]) begin
+    check(memory_reads.exists(blocked_lines[index]), $sformatf(
+          "table read of line %0d after release", blocked_lines[index]));
+  end
+  memory_ready_percent = ready_saved;
+  host_ready_percent   = host_saved;
+  $display("[%0d] walker host blocked: %0d reads passed %0d refused ones", cycle,
+           free_lines.size(), blocked_lines.size());
+endtask

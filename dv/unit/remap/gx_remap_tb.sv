@@ -97,6 +97,8 @@ module gx_remap_tb #(
   logic [1:0] epoch_add;
   logic [NN-1:0] creq_valid;
   logic [NN-1:0] creq_ready;
+  logic [NN-1:0] memory_ready;
+  logic [NN-1:0][HOSTS-1:0] creq_host_ready;
   gx_creq_t [NN-1:0] creq;
   logic [NN-1:0] cres_valid;
   gx_cres_t [NN-1:0] cres;
@@ -141,6 +143,7 @@ module gx_remap_tb #(
       .epoch_add(epoch_add),
       .creq_valid(creq_valid),
       .creq_ready(creq_ready),
+      .creq_host_ready(creq_host_ready),
       .creq(creq),
       .cres_valid(cres_valid),
       .cres(cres),
@@ -353,6 +356,8 @@ module gx_remap_tb #(
   int read_latency_max;
   int write_latency_max;
   int memory_ready_percent;
+  int host_ready_percent;
+  logic [HOSTS-1:0] host_ready_force_low;
   bit foreign_responses;
 
   // Stimulus knobs
@@ -893,12 +898,21 @@ module gx_remap_tb #(
     end
   end
 
+  // Refuse a table read whose host has no class queue room
+  always_comb begin
+    for (int chan = 0; chan < NN; chan++) begin
+      creq_ready[chan] = memory_ready[chan] && !(creq[chan].kind == GX_CLS_TABLE_READ
+          && !creq_host_ready[chan][int'(creq[chan].charge_host)%HOSTS]);
+    end
+  end
+
   // Table memory on the near channels
   // Requests complete in any order. A write takes effect when its response
   // is sent, so a read sent after it can still see the old line.
   always @(posedge clk) begin
     if (!rst_n) begin
-      creq_ready <= '0;
+      memory_ready <= '0;
+      creq_host_ready <= '0;
       cres_valid <= '0;
       cres <= '0;
       memory_pending.delete();
@@ -953,7 +967,11 @@ module gx_remap_tb #(
           end
           memory_pending.push_back(request);
         end
-        creq_ready[chan] <= ($urandom % 100) < memory_ready_percent;
+        memory_ready[chan] <= ($urandom % 100) < memory_ready_percent;
+        for (int host = 0; host < HOSTS; host++) begin
+          creq_host_ready[chan][host] <= !host_ready_force_low[host]
+              && ($urandom % 100) < host_ready_percent;
+        end
       end
 
       // Respond, one per channel per cycle, in any order
@@ -1789,6 +1807,8 @@ module gx_remap_tb #(
     read_latency_max = 30;
     write_latency_max = 60;
     memory_ready_percent = 80;
+    host_ready_percent = 85;
+    host_ready_force_low = '0;
     foreign_responses = 1;
     release_stall = 0;
     stall_enable = 0;
@@ -1815,6 +1835,7 @@ module gx_remap_tb #(
     table_init();
     test_first_cycle_after_reset();
     test_hit_latency();
+    test_walker_host_blocked();
     test_coalescing();
     test_forwarding();
     test_visit_cold();
