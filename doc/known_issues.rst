@@ -12,17 +12,24 @@ data corruption or hang.
      - Kind
      - Reason
    * - Victim latency under an aggressor
-     - Failing test, thin margin
-     - ``gx_top_isolation_large`` (20,000 cycles) fails by 0.4 points. Every
-       victim's mean read latency is 6.4 to 15.4% above its run without the
-       aggressor, against at most 15%, and victim 1 is the one over. Every
-       victim gets 95.0 to 97.3% of its demand. Per stage, with the aggressor
-       against without it: request to bank grant 15.2 to 23.5 against 6.9 to
+     - Failing test
+     - ``gx_top_isolation_large`` (20,000 cycles) fails by 3.3 points. Every
+       victim's mean read latency is 6.6 to 18.3% above its run without the
+       aggressor, against at most 15%, and victim 7 is the one over. Every
+       victim gets 96.2 to 98.0% of its demand. Per stage, with the aggressor
+       against without it: request to bank grant 16.4 to 22.5 against 6.9 to
        9.1 cycles, bank grant to translated queue 5.0 in both, translated
-       queue to AR 7.6 to 11.6 against 6.0 to 9.4, AR to R 83.5 to 84.1
-       against 84.1 to 84.4, and R to response 4.6 against 4.8 to 5.0. The
-       bank wait is still the largest term. It is mostly victims queueing
-       behind each other in the cycles left after the aggressor's grants
+       queue to AR 7.8 to 11.3 against 6.0 to 9.4, AR to R 84.1 to 84.8
+       against 84.1 to 84.4, and R to response 4.8 to 4.9 against 4.8 to 5.0.
+       The victims hit in every bank (5.0 cycles from grant to translated
+       queue), so the walker's table reads do not delay them directly. The
+       walker now offers the aggressor's table reads only while its class
+       queue has room, which changes the timing of the aggressor's misses.
+       Before that change victim 1 was 0.4 points over (6.4 to 15.4%). Now
+       victim 7, whose run without the aggressor is the fastest (107.3
+       cycles), is over. Which part of the aggressor's timing moves victim 7
+       was not examined. The bank wait is still the largest term. It is
+       mostly victims queueing behind each other in the cycles left after the aggressor's grants
        within its rate (its lookup and its fill with the request, two per
        miss). The test passed at 9.1 to 14.9% before the spare sub-queue
        credit and the sub-queues of 12 entries (*Translated sub-queues* in the
@@ -255,32 +262,6 @@ data corruption or hang.
        and the copying ones had reserved all their lines. Neither the part
        size nor the supply of migrations is in the channel, and neither was
        changed. The loss of 1% at 512 was not examined.
-   * - Victim miss behind an aggressor's table reads
-     - Failing test
-     - ``gx_top_table_backlog_small`` has host 1 miss on every read, so that
-       its table reads fill the class at share 512, and measures 48 misses of
-       host 0. They take 227.0 cycles on average and at most 244 against the
-       bound of 228 that the test derives from *Channel sharing* (its table
-       read behind at most the class transfer in flight and one turn of the
-       other host), and 23 of them go over. The bound meets the assumptions
-       of *Channel sharing*: the memory accepts every cycle, the victim has
-       one request outstanding, so it waits for no hazard, tracker or write
-       data, and its table queue has been empty in the last ``RATE_WINDOW``
-       cycles. The per-host table-read queues and the two tiers of the class
-       work: a victim's table read enters its queue in the cycle after it
-       reaches the class port, beside the aggressor's full queue, and issues
-       at the next paced class slot, at most 8 cycles later. The time is lost
-       in the walker. Its fetch queue holds the table reads of every host of
-       the bank in one order, and the class port refuses the aggressor's read
-       at its head while the aggressor's class queue (2 entries) is full. Each
-       of the 48 victim reads waited 22 to 54 cycles in that queue, and in
-       1,828 of the 1,864 cycles they waited, the read at the port was the
-       aggressor's and was refused. The fix needs a fetch queue per host in
-       the walker and a ready per host from the class, which the bank passes
-       through. On the large build, whose bound of 294 cycles allows a turn of
-       each of seven other hosts, the longest of 48 misses takes 193 cycles
-       and the test passes. The small test stays in ``dv/tests.list`` marked
-       as a known issue.
    * - Policy actions on a page that changed in flight
      - Weakness found by reading the RTL, not simulated
      - Three windows let the policy engine spend budget on a page whose state

@@ -419,6 +419,20 @@ allocates an MSHR outside its owner's quota, as a commit does, and replays as a
 hit after the fill. A visit whose table read fails reports an error and no cold
 entry.
 
+A miss whose line is not in the write-back buffer waits in the walker for its
+table read, marked by a pending flag on its MSHR. Each near channel has a
+round-robin arbiter over the pending MSHRs whose line lies on that channel and
+whose host has room in the channel's class queue, which the class reports by a
+ready per host. The granted read is loaded into the channel's request register
+and leaves the pending set when the class accepts it. A read in that register
+that is refused because its host's queue has filled meanwhile is replaced by
+the read of another host, and it is offered again once its host has room, so a
+host whose class queue is full never holds back the table reads of the others.
+A charged table read is the only class request that may change while it waits.
+Write-backs and table reads of a channel alternate when both wait, and a
+write-back that finds a refused read in the register waits until that read is
+accepted or replaced.
+
 For every host read or write sent to a far frame, the translation stage also
 sends one touch to the hot-page tracker, registered with the sub-queue append.
 A mirrored write is counted on its source frame when that is far, else on its
