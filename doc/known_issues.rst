@@ -28,7 +28,9 @@ data corruption or hang.
        Before that change victim 1 was 0.4 points over (6.4 to 15.4%). Now
        victim 7, whose run without the aggressor is the fastest (107.3
        cycles), is over. Which part of the aggressor's timing moves victim 7
-       was not examined. The bank wait is still the largest term. It is
+       was not examined. With the seed set to 12345 in place of the listed
+       one, the test passes at 6.8 to 13.7%, so the result depends on the
+       seed as much as on the design. The bank wait is still the largest term. It is
        mostly victims queueing behind each other in the cycles left after the aggressor's grants
        within its rate (its lookup and its fill with the request, two per
        miss). The test passed at 9.1 to 14.9% before the spare sub-queue
