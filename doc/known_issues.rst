@@ -12,7 +12,7 @@ data corruption or hang.
      - Kind
      - Reason
    * - Victim latency under an aggressor
-     - Thin margin, full-length run not repeated
+     - Thin margin in the short test
      - ``gx_top_isolation_large`` (20,000 cycles) passes. Every victim's mean
        read latency is 9.1 to 14.9% above its run without the aggressor,
        against at most 15%, and every victim gets 95.3 to 98.2% of its
@@ -27,10 +27,18 @@ data corruption or hang.
        grants within its rate (its lookup and its fill with the request, two
        per miss), not write bubbles. Before the write queue drained into free
        cycles and fills carried their request, the test measured 17.1 to
-       21.5% with a bank wait of 27.4 to 32.1 cycles. The ``make perf`` run
-       over 200,000 cycles after warm-up (``gx_top_isolation_full_large``),
-       which the target names, has not been repeated on the integrated
-       design.
+       21.5% with a bank wait of 27.4 to 32.1 cycles. Over the 200,000
+       cycles after warm-up that the target names (``make perf``,
+       ``gx_top_isolation_full_large``) the margin is wider: every victim's
+       mean read latency is 10.0 to 11.7% above the run without the
+       aggressor (106.5 to 107.6 cycles without it, 118.0 to 119.5 with it),
+       and every victim gets 96.6 to 97.2% of its demand (99.1 to 100.0%
+       without it). Per stage, with the aggressor against without it: request
+       to bank grant 15.9 to 17.5 against 6.9 to 7.8 cycles, bank grant to
+       translated queue 5.0 in both, translated queue to AR 7.7 to 8.1
+       against 5.5 to 6.1, AR to R 84.3 to 84.6 against 84.1 to 84.2, and R
+       to response 4.7 against 4.8. The aggressor is delivered 0.152 reads a
+       cycle. The run took 1,589 s on a loaded machine.
    * - Dropped sample in ``gx_top_tiering_small``
      - Failing test, test gap
      - The phase of exact counts issues one far access every four cycles and

@@ -545,9 +545,9 @@ the default.
 The victims are measured alone and then with the aggressor reading at random
 over its whole range at full rate, each time over a window that follows 10,000
 cycles of warm-up. The window is 20,000 cycles in ``make test``. The
-requirement's 200,000 cycles are run with ``+window=200000``, which
-``gx_top_isolation_full_large`` in ``dv/tests/top.list`` passes. That run takes
-about five minutes.
+requirement's 200,000 cycles are run by ``make perf`` with
+``+window=200000`` (``gx_top_isolation_full_large`` in ``dv/tests/top.list``).
+That run took 1,589 s on a loaded machine.
 
 .. list-table:: Isolation checks
    :header-rows: 1
@@ -1126,8 +1126,10 @@ self-tests also pass on Verilator, on both builds.
      - not run
      - Victims' mean read latency rises 9.1 to 14.9% over the 20,000 cycles
        of the test (target 15%) and every victim gets 95.3% of its demand or
-       more. The 200,000-cycle run was last made before the single-port
-       remap bank was merged (9.0 to 12.8%).
+       more. Over the 200,000 cycles of ``make perf``
+       (``gx_top_isolation_full_large``) it rises 10.0 to 11.7%, every victim
+       gets 96.6 to 97.2% of its demand, and the bank wait is 15.9 to 17.5
+       cycles against 6.9 to 7.8 without the aggressor.
    * - ``throughput``
      - pass
      - not run
