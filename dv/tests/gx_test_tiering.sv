@@ -13,8 +13,6 @@ module gx_test_tiering;
   import gx_tb_regs_pkg::*;
 
   localparam int unsigned HOSTS = TB_HOSTS;
-  localparam int unsigned ACCESS_GAP = 4;
-  localparam int unsigned CANDIDATE_GAP = 12;
   localparam int unsigned SAMPLER_PERIOD = 256;
   localparam longint unsigned EXACT_PAGES = 80;
   localparam longint unsigned PROMOTE_PAGES = 32;
@@ -183,17 +181,44 @@ module gx_test_tiering;
     void'(expect_true(still >= 3, {what, ": occupancy still moving after 200000 cycles"}));
   endtask
 
-  // Far accesses one at a time, so that the sketches see them in order and drop none
-  task automatic drive(access_t accesses[$], int unsigned gap);
+  // Accesses accepted by the far memory models so far
+  function automatic longint unsigned far_issued();
+    longint unsigned count = 0;
+    for (int channel = TB_NEAR_CHANS; channel < TB_CHANNELS; channel++) begin
+      count += mem[channel].reads + mem[channel].writes;
+    end
+    return count;
+  endfunction
+
+  // Wait until the access just queued for the host has reached a far channel
+  task automatic wait_far_issue(int unsigned host, longint unsigned issued, string what);
+    longint unsigned start = cycle;
+    while (far_issued() == issued && !host_ctl[host].idle() && cycle - start < 20_000) begin
+      env.cycles(1);
+    end
+    void'(expect_true(
+        far_issued() > issued || host_ctl[host].idle(),
+        $sformatf("%s: host %0d access not issued in 20000 cycles", what, host)
+    ));
+  endtask
+
+  // Far accesses one at a time, so that the sketches see them in order. A paced access is sent
+  // only once the one before it has been issued at a far channel. Its translation, and so its
+  // touch, then lies in a later cycle than every earlier touch, whereas spacing at the hosts
+  // alone lets a hazard wait bunch translations of different banks into one cycle, where
+  // the tracker drops one of them.
+  task automatic drive(access_t accesses[$], int unsigned gap, bit paced, string what);
     foreach (accesses[index]) begin
-      hline_t line_addr = host_line(
-          accesses[index].host, accesses[index].page, $urandom_range(GX_LINES_PER_PAGE - 1)
-      );
-      if ($urandom_range(3) == 0) host_ctl[accesses[index].host].write(line_addr, random_line());
-      else host_ctl[accesses[index].host].read(line_addr);
+      int unsigned host = accesses[index].host;
+      longint unsigned issued = far_issued();
+      hline_t line_addr = host_line(host, accesses[index].page,
+                                    $urandom_range(GX_LINES_PER_PAGE - 1));
+      if ($urandom_range(3) == 0) host_ctl[host].write(line_addr, random_line());
+      else host_ctl[host].read(line_addr);
+      if (paced) wait_far_issue(host, issued, what);
       env.cycles(gap);
     end
-    env.wait_idle(100_000, "far accesses");
+    env.wait_idle(100_000, what);
   endtask
 
   // Random counts per page, up to 32 a page, in random order
@@ -296,7 +321,7 @@ module gx_test_tiering;
     clear_drops();
     start_advances = advances;
     note($sformatf("%s: %0d far accesses in one epoch", what, accesses.size()));
-    drive(accesses, ACCESS_GAP);
+    drive(accesses, 0, 1'b1, what);
     poll_epoch();
     void'(same_epoch(start_advances, what));
     expect_no_drops(what);
@@ -371,7 +396,7 @@ module gx_test_tiering;
     repeat (700) accesses.push_back('{0, 64'd1});
     clear_drops();
     start_advances = advances;
-    drive(accesses, 2);
+    drive(accesses, 2, 1'b0, "sampled reads");
     poll_epoch();
     void'(same_epoch(start_advances, "sampled reads"));
     expect_no_drops("sampled reads");
@@ -407,7 +432,7 @@ module gx_test_tiering;
     repeat (3) accesses.push_back('{last, 64'd65});
     clear_drops();
     start_advances = advances;
-    drive(accesses, CANDIDATE_GAP);
+    drive(accesses, 0, 1'b1, "candidate samples");
     poll_epoch();
     void'(same_epoch(start_advances, "candidate samples"));
     expect_no_drops("candidate samples");
