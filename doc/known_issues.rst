@@ -39,19 +39,6 @@ data corruption or hang.
        against 5.5 to 6.1, AR to R 84.3 to 84.6 against 84.1 to 84.2, and R
        to response 4.7 against 4.8. The aggressor is delivered 0.152 reads a
        cycle. The run took 1,589 s on a loaded machine.
-   * - Dropped sample in ``gx_top_tiering_small``
-     - Failing test, test gap
-     - The phase of exact counts issues one far access every four cycles and
-       requires that no hot-page sample is dropped. Two banks that translate
-       far requests in one cycle drop one sample by *Hot-page tracker* in the
-       microarchitecture, and the pacing at the host port does not keep the
-       banks apart: a host whose sub-queue credits run out at the far channel
-       queues in its bank, and the bank then grants back to back. Since the
-       bank write queue drains into free cycles and fills translate their
-       request, the timing of the earlier phases differs, one grant of bank 0
-       meets one of bank 3, and the test reports one dropped sample. The
-       histograms still match. The test stays in ``dv/tests.list`` marked as
-       a known issue until it paces by translation or allows for the drops.
    * - Zipf target at full size
      - Missed target
      - At full size, measured before the copies were moved onto pool
@@ -259,19 +246,6 @@ data corruption or hang.
        in the sub-queues, and the race was not seen there in three seeds. The
        policy engine and the hot-page tracker were not changed. The test stays
        in ``dv/tests.list`` marked as a known issue.
-   * - A sample dropped after a hazard wait
-     - Failing test
-     - ``gx_top_tiering_small`` (its fixed seed) reports one dropped sample in
-       its first counts, where it expects none because its hosts space their
-       far accesses 4 cycles apart. A read of host 0 meets an outstanding write
-       of its line and waits a far round trip for its response, host 0's
-       sub-queue fills, and the requests held behind it are translated back to
-       back. The last of them reaches the far sketch in the same cycle as a
-       translation of host 1 in another bank, and *Hot-page tracker* drops one
-       of them. The spacing at the hosts therefore does not keep the
-       translations of a far channel apart. The test passed with the channel
-       timing before this branch's changes, and passes with another seed. It
-       stays in ``dv/tests.list`` marked as a known issue.
    * - Copy rate against the class share
      - Missed target, failing test
      - By *Migration* a far channel copies min(s / 4096, T / R) lines per

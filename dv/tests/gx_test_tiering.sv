@@ -198,7 +198,8 @@ module gx_test_tiering;
     end
     void'(expect_true(
         far_issued() > issued || host_ctl[host].idle(),
-        $sformatf("%s: host %0d access not issued in 20000 cycles", what, host)
+        $sformatf(
+            "%s: host %0d access not issued in 20000 cycles", what, host)
     ));
   endtask
 
@@ -211,8 +212,9 @@ module gx_test_tiering;
     foreach (accesses[index]) begin
       int unsigned host = accesses[index].host;
       longint unsigned issued = far_issued();
-      hline_t line_addr = host_line(host, accesses[index].page,
-                                    $urandom_range(GX_LINES_PER_PAGE - 1));
+      hline_t line_addr = host_line(
+          host, accesses[index].page, $urandom_range(GX_LINES_PER_PAGE - 1)
+      );
       if ($urandom_range(3) == 0) host_ctl[host].write(line_addr, random_line());
       else host_ctl[host].read(line_addr);
       if (paced) wait_far_issue(host, issued, what);
