@@ -74,7 +74,8 @@ Host agent
 ~~~~~~~~~~
 
 The agent counts request credits and sends only with one, picks a free tag at
-random, and sends directed requests in order or random reads, full writes and
+random, or the tag freed last when a test asks for it, and sends directed
+requests in order or random reads, full writes and
 partial writes over the regions a test gives it. It gives 16 response credits
 after reset and after each flush, by default, and returns one per response,
 withholding each return with a programmable probability or holding all of
@@ -104,7 +105,10 @@ held back by a delay rule lets younger ones pass. In reorder mode, a write lands
 when its response is sent and a read samples memory when its beat is sent, and
 both are picked at random among those due. Reads then pass earlier writes, and two writes with different IDs
 to one line land in either order, as AXI allows. Transactions of one ID keep
-their order in both modes.
+their order in both modes. Each transaction keeps the mode in force when it
+was accepted, so a test may change the mode while transactions are in flight.
+A test can also refuse AW more often than W, so that write data often arrives
+ahead of its address.
 
 Address rules add an error response (``SLVERR`` or ``DECERR``), an extra delay,
 or both, to reads or writes of a line range, optionally for the first few
@@ -114,9 +118,14 @@ directly. A reset drops everything in flight and keeps the content.
 
 The model checks the manager side of the channel: valid and payload held until
 ready, single 64-byte beats with ``len`` 0, ``size`` 6, ``burst`` INCR and the
-other fields 0, ``last`` on every W, no ID reused before its response, nothing
-raised in reset or in the first cycle after it, and ``r_ready`` and ``b_ready``
-high at all other times.
+other fields 0, ``last`` on every W, no unknown bit in the strobe or in an
+enabled byte of W, no ID reused before its response, nothing raised in reset or
+in the first cycle after it, and ``r_ready`` and ``b_ready`` high at all other
+times.
+
+For the analysis of a failure, ``+trace_first=N`` and ``+trace_last=M`` print
+every host request and response and every AR, AW, W, R and B handshake of the
+cycles from N to M.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -372,6 +381,23 @@ from the test name. Random stimulus comes from ``$urandom`` of that seed.
      - All 16 migration slots busy at once under traffic from every host, one
        aborted by a copy error, then the copy rate at shares 512 and 2048, as
        described in `Migration tests`_
+   * - ``hot_lines``
+     - Every host on one table line of its own, four lines of each of six
+       pages, in four rounds of 200 requests a host sent as fast as credits
+       allow, many of them reads and writes of one line back to back. Before
+       each round and halfway through it, the last host reads ten table lines
+       of the bank of each host's line, a multiple of banks times sets apart,
+       which now and then pushes a hot line out of the cache, so that its next
+       fill carries a read or a write. It then does the same for its own line
+       eight more times, 60 to 300 cycles apart. Pins, unpins and demotions
+       run throughout, half of them on the last host's pages, and a random
+       host is flushed in half of the rounds, with the lines of its unmoved
+       pages checked in memory at ``flush_done``. Tags are taken newest freed
+       first in three rounds of four, and a request is often sent in the cycle
+       of the response of its tag, to the same line. Random memory timing,
+       reordering and withheld response credits. Every response is checked
+       by the model, and the test reports the table reads of each host's
+       line and requires one more than the cold misses
    * - ``tags``
      - Requests that reuse a tag in the cycle of its response, reads and
        writes, to the same line and to another, a busy-tag drop, and a host
@@ -1180,6 +1206,14 @@ self-tests also pass on Verilator, on both builds.
        page every 546 to 568 cycles on each far channel at both shares on
        the large build, against 512 and 128, and every 1,104 cycles on the
        small one
+   * - ``hot_lines``
+     - pass
+     - pass
+     - Also passes with seeds 7 and 8 on both builds. The last host's line
+       is read from the table 5 to 9 times a run, the lines of the other
+       hosts 2 to 3 times, and each run moves 27 to 66 pages with 2 to 3
+       flushes and 65 to 297 tags sent in the cycle of their response. No
+       failure of the design was found
 
 Since the class share checker and the tag reuse of the host agent were added,
 ``regs``, ``main``, ``random``, ``errors`` and ``corners`` on the large build,

@@ -24,6 +24,7 @@ module gx_tb_axi_mem
     line_t data;
     mask_t strb;
     logic [1:0] resp;
+    bit reorder;
   } txn_t;
 
   gx_tb_mem_store store;
@@ -71,12 +72,16 @@ module gx_tb_axi_mem
     txn.id = ar.id;
     txn.caddr = caddr_t'(ar.addr >> GX_LINE_OFFSET_W);
     store.apply_rules(txn.caddr, 1'b0, txn.resp, extra);
-    txn.due   = now + 64'(delay(0, extra));
+    txn.due = now + 64'(delay(0, extra));
     txn.order = order_count++;
-    txn.strb  = '0;
-    if (!store.reorder) txn.data = store.read_line(txn.caddr);
+    txn.strb = '0;
+    // The mode of the access is kept with it, because a test may change it while reads are in
+    // flight
+    txn.reorder = store.reorder;
+    if (!txn.reorder) txn.data = store.read_line(txn.caddr);
     reads.push_back(txn);
     store.reads++;
+    if (store.watched.exists(txn.caddr)) store.watched[txn.caddr]++;
     if (reads.size() > store.peak_reads) store.peak_reads = reads.size();
     if (reads.size() == 128) cover_hit("memory.reads_128_in_flight");
   endfunction
@@ -85,11 +90,29 @@ module gx_tb_axi_mem
     if (txn.resp == GX_AXI_RESP_OKAY) store.write_line(txn.caddr, txn.data, txn.strb);
   endfunction
 
+  // Tell whether a written byte or the strobe is unknown
+  function automatic bit unknown_bytes(gx_axi_w_t w);
+    if ($isunknown(w.strb)) return 1'b1;
+    for (int byte_index = 0; byte_index < GX_STRB_W; byte_index++) begin
+      if (w.strb[byte_index] && $isunknown(w.data[byte_index*8+:8])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void accept_write(gx_axi_ax_t aw, gx_axi_w_t w);
     txn_t txn;
     int unsigned extra;
     if (!ax_fields_ok(aw)) fail($sformatf("%s: AW with bad fields %p", NAME, aw));
     if (!w.last) fail($sformatf("%s: W without last", NAME));
+    if (unknown_bytes(w)) begin
+      fail($sformatf(
+           "%s: W to line %h with unknown data or strobe (strobe %h, data %h)",
+           NAME,
+           aw.addr >> GX_LINE_OFFSET_W,
+           w.strb,
+           w.data[63:0]
+           ));
+    end
     if (store.check_unique_ids && id_busy[aw.id]) begin
       fail($sformatf("%s: AW reuses ID %0d before its response", NAME, aw.id));
     end
@@ -97,11 +120,12 @@ module gx_tb_axi_mem
     txn.id = aw.id;
     txn.caddr = caddr_t'(aw.addr >> GX_LINE_OFFSET_W);
     store.apply_rules(txn.caddr, 1'b1, txn.resp, extra);
-    txn.due   = now + 64'(delay(store.write_delay_max, extra));
+    txn.due = now + 64'(delay(store.write_delay_max, extra));
     txn.order = order_count++;
-    txn.data  = w.data;
-    txn.strb  = w.strb;
-    if (!store.reorder) land_write(txn);
+    txn.data = w.data;
+    txn.strb = w.strb;
+    txn.reorder = store.reorder;
+    if (!txn.reorder) land_write(txn);
     writes.push_back(txn);
     store.writes++;
     if (writes.size() > store.peak_writes) store.peak_writes = writes.size();
@@ -194,6 +218,23 @@ module gx_tb_axi_mem
       end
 
       // Take new requests
+      if (tracing()) begin
+        if (req.ar_valid && rsp.ar_ready) begin
+          note($sformatf(
+               "trace %s: AR id %0d line %h", NAME, req.ar.id, req.ar.addr >> GX_LINE_OFFSET_W));
+        end
+        if (req.aw_valid && rsp.aw_ready) begin
+          note($sformatf(
+               "trace %s: AW id %0d line %h", NAME, req.aw.id, req.aw.addr >> GX_LINE_OFFSET_W));
+        end
+        if (req.w_valid && rsp.w_ready) begin
+          note($sformatf("trace %s: W strb %h data %h", NAME, req.w.strb, req.w.data[63:0]));
+        end
+        if (rsp.r_valid && req.r_ready) begin
+          note($sformatf("trace %s: R id %0d data %h", NAME, rsp.r.id, rsp.r.data[63:0]));
+        end
+        if (rsp.b_valid && req.b_ready) note($sformatf("trace %s: B id %0d", NAME, rsp.b.id));
+      end
       if (req.ar_valid && rsp.ar_ready) accept_read(req.ar);
       if (req.aw_valid && rsp.aw_ready) aw_waiting.push_back(req.aw);
       if (req.w_valid && rsp.w_ready) w_waiting.push_back(req.w);
@@ -207,7 +248,7 @@ module gx_tb_axi_mem
         if (chosen >= 0) begin
           read_shown = reads[chosen];
           reads.delete(chosen);
-          if (store.reorder) begin
+          if (read_shown.reorder) begin
             note_overtakes(read_shown, 1'b0, -1);
             read_shown.data = store.read_line(read_shown.caddr);
           end
@@ -229,7 +270,7 @@ module gx_tb_axi_mem
         chosen = pick(writes, !store.reorder);
         if (chosen >= 0) begin
           write_shown = writes[chosen];
-          if (store.reorder) begin
+          if (write_shown.reorder) begin
             note_overtakes(write_shown, 1'b1, chosen);
             land_write(write_shown);
           end
@@ -248,7 +289,8 @@ module gx_tb_axi_mem
       next.ar_ready = reads.size() < MEM_OUTSTANDING - 1 &&
           ($urandom_range(99) < store.ready_percent);
       next.aw_ready = writes.size() + aw_waiting.size() < MEM_OUTSTANDING - 1 &&
-          aw_waiting.size() < 4 && ($urandom_range(99) < store.ready_percent);
+          aw_waiting.size() < 4 && ($urandom_range(99) < store.ready_percent) &&
+          (store.aw_ready_percent >= 100 || $urandom_range(99) < store.aw_ready_percent);
       next.w_ready = w_waiting.size() < 4 && ($urandom_range(99) < store.ready_percent);
       rsp <= next;
     end

@@ -51,6 +51,10 @@ module gx_tb_host
 
   function automatic int pick_free_tag();
     int start = $urandom_range(GX_TAGS - 1);
+    while (ctl.reuse_freed_tags && ctl.freed_tags.size() > 0) begin
+      int tag = int'(ctl.freed_tags.pop_back());
+      if (!ctl.tag_busy[tag]) return tag;
+    end
     for (int step = 0; step < GX_TAGS; step++) begin
       int tag = (start + step) % GX_TAGS;
       if (!ctl.tag_busy[tag]) return tag;
@@ -151,6 +155,10 @@ module gx_tb_host
       cover_hit("host.read_behind_write");
     end
     if (ctl.outstanding == GX_TAGS) cover_hit("host.all_tags_outstanding");
+    if (tracing()) begin
+      note($sformatf("trace host %0d: %s tag %0d line %h", HOST, request.op.name(), tag,
+                     request.line_addr));
+    end
     model.on_request(HOST, request, now + 1);
   endfunction
 
@@ -215,10 +223,15 @@ module gx_tb_host
           end else begin
             ctl.rsp_credits_held--;
           end
+          if (tracing()) begin
+            note($sformatf("trace host %0d: response %s tag %0d status %0d data %h", HOST,
+                           rsp.op.name(), rsp.tag, rsp.status, rsp.data[63:0]));
+          end
           model.on_response(HOST, rsp, now);
           if (ctl.tag_busy[rsp.tag]) begin
             ctl.tag_busy[rsp.tag] = 1'b0;
             ctl.outstanding--;
+            if (ctl.reuse_freed_tags) ctl.freed_tags.push_back(32'(rsp.tag));
           end
           ctl.received++;
           ctl.last_response_cycle = now;
@@ -238,8 +251,8 @@ module gx_tb_host
         ctl.sent++;
         ctl.reused++;
         ctl.reuse_armed = 1'b0;
-        note($sformatf("host %0d: tag %0d reused in the cycle of its response", HOST,
-                       reuse_req.tag));
+        note($sformatf("host %0d: tag %0d reused in the cycle of its response (%s line %h)", HOST,
+                       reuse_req.tag, reuse_req.op.name(), reuse_req.line_addr));
         model.on_request(HOST, reuse_req, now);
       end
 

@@ -48,6 +48,9 @@ package gx_tb_pkg;
     int unsigned write_delay_max;
     int unsigned ready_percent;
 
+    // Extra refusal of AW alone, so that write data often arrives ahead of its address
+    int unsigned aw_ready_percent;
+
     // Reads may be served ahead of earlier writes, and writes with different IDs may
     // land and answer in either order
     bit reorder;
@@ -59,6 +62,9 @@ package gx_tb_pkg;
     // Sparse content and address rules
     line_t lines[caddr_t];
     rule_t rules[$];
+
+    // Reads counted by address, for the addresses a test enters here
+    int unsigned watched[caddr_t];
 
     // Statistics
     longint unsigned reads;
@@ -76,6 +82,7 @@ package gx_tb_pkg;
       jitter = 4;
       write_delay_max = 0;
       ready_percent = 100;
+      aw_ready_percent = 100;
       reorder = 1'b0;
       check_unique_ids = 1'b1;
       check_ready_high = 1'b1;
@@ -193,6 +200,10 @@ package gx_tb_pkg;
     bit reset_probe;
     gx_host_req_t probe;
 
+    // Tags taken newest freed first, so that a tag goes out again right after its response
+    bit reuse_freed_tags;
+    int unsigned freed_tags[$];
+
     // Request sent in the cycle of the response of its tag, which that response frees
     bit reuse_armed;
     gx_host_req_t reuse_request;
@@ -225,6 +236,7 @@ package gx_tb_pkg;
       flush = 1'b0;
       reset_probe = 1'b0;
       probe = '0;
+      reuse_freed_tags = 1'b0;
       reuse_armed = 1'b0;
       reuse_request = '0;
       keep_responses = 1'b0;
@@ -236,6 +248,7 @@ package gx_tb_pkg;
       rsp_credits_held = 0;
       outstanding = 0;
       first_credit_cycle = 0;
+      freed_tags.delete();
       for (int tag = 0; tag < GX_TAGS; tag++) tag_busy[tag] = 1'b0;
     endfunction
 
@@ -375,6 +388,14 @@ package gx_tb_pkg;
 
   // Clock tick for class code, raised by the testbench at every rising edge
   event tick;
+
+  // Cycles whose host and memory handshakes are printed, set by +trace_first and +trace_last
+  longint unsigned trace_first = 1;
+  longint unsigned trace_last = 0;
+
+  function automatic bit tracing();
+    return cycle >= trace_first && cycle <= trace_last;
+  endfunction
 
   // APB transfers queued for the requester
   typedef struct {

@@ -275,6 +275,8 @@ module tb;
 
   initial begin
     void'($value$plusargs("fail_limit=%d", print_limit));
+    void'($value$plusargs("trace_first=%d", trace_first));
+    void'($value$plusargs("trace_last=%d", trace_last));
     model = new(HOSTS, NEAR_CHANS, FAR_CHANS);
     backdoor = new();
     model.backdoor = backdoor;

@@ -29,6 +29,7 @@ module gx_tests;
   gx_test_table_backlog u_table_backlog ();
   gx_test_slots16 u_slots16 ();
   gx_test_share_change u_share_change ();
+  gx_test_hot_lines u_hot_lines ();
 
   initial begin
     string name;
@@ -61,6 +62,7 @@ module gx_tests;
       "table_backlog": u_table_backlog.run();
       "slots16": u_slots16.run();
       "share_change": u_share_change.run();
+      "hot_lines": u_hot_lines.run();
       default: begin
         fail($sformatf("no test named '%s'", name));
         tb.finish_test();
