@@ -395,7 +395,9 @@ from the test name. Random stimulus comes from ``$urandom`` of that seed.
        pages checked in memory at ``flush_done``. Tags are taken newest freed
        first in three rounds of four, and a request is often sent in the cycle
        of the response of its tag, to the same line. Random memory timing,
-       reordering and withheld response credits. Every response is checked
+       with the latency of half the channels cut to 4 cycles or more,
+       reordering, AW refused more often than W on a third of the channels,
+       and withheld response credits. Every response is checked
        by the model, and the test reports the table reads of each host's
        line and requires one more than the cold misses
    * - ``tags``

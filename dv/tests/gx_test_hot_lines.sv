@@ -53,6 +53,9 @@ module gx_test_hot_lines;
   int unsigned reuses_armed;
   int unsigned reuses_missed;
 
+  // Latency of each memory model as the testbench set it
+  int unsigned base_latency[TB_CHANNELS];
+
   function automatic int unsigned near_pages(int unsigned host);
     int unsigned count = 0;
     for (longint unsigned page = 0; page < PAGES; page++) begin
@@ -346,6 +349,8 @@ module gx_test_hot_lines;
       mem[channel].set_timing($urandom_range(1), $urandom_range(16), $urandom_range(60),
                               $urandom_range(100, 50));
       mem[channel].aw_ready_percent = ($urandom_range(2) == 0) ? $urandom_range(60, 10) : 100;
+      mem[channel].latency = ($urandom_range(1) == 0) ? base_latency[channel] :
+          $urandom_range(base_latency[channel], 4);
     end
     for (int host = 0; host < HOSTS; host++) begin
       host_ctl[host].withhold_percent = ($urandom_range(3) == 0) ? $urandom_range(80) : 0;
@@ -436,6 +441,8 @@ module gx_test_hot_lines;
       setup.cap[host] = PAGES / 2;
       setup.weight[host] = $urandom_range(4, 1);
     end
+    for (int channel = 0; channel < TB_CHANNELS; channel++)
+      base_latency[channel] = mem[channel].latency;
     tb.reset_block();
     env.configure(setup);
     model.preload_pages(0, 0, HOSTS * RANGE_PAGES);
@@ -479,6 +486,7 @@ module gx_test_hot_lines;
     for (int channel = 0; channel < TB_CHANNELS; channel++) begin
       mem[channel].set_timing(0, 4, 0, 100);
       mem[channel].aw_ready_percent = 100;
+      mem[channel].latency = base_latency[channel];
     end
     for (int host = 0; host < HOSTS; host++) begin
       host_ctl[host].withhold_percent = 0;
