@@ -399,7 +399,10 @@ from the test name. Random stimulus comes from ``$urandom`` of that seed.
        reordering, AW refused more often than W on a third of the channels,
        and withheld response credits. Every response is checked
        by the model, and the test reports the table reads of each host's
-       line and requires one more than the cold misses
+       line and requires one more than the cold misses. ``+hot_rounds``,
+       ``+hot_requests``, ``+hot_pages`` and ``+hot_lines_per_page`` change
+       its size, and ``+hot_commands=0`` and the like turn parts of the
+       stimulus off to reduce a failure
    * - ``tags``
      - Requests that reuse a tag in the cycle of its response, reads and
        writes, to the same line and to another, a busy-tag drop, and a host

@@ -16,8 +16,6 @@ module gx_test_hot_lines;
   // and two hosts share each bank in the large build
   localparam int unsigned HOSTS = TB_HOSTS;
   localparam longint unsigned RANGE_PAGES = GX_ENTRIES_PER_TLINE;
-  localparam longint unsigned PAGES = 6;
-  localparam int unsigned LINES_PER_PAGE = 4;
   localparam longint unsigned TABLE_LINES = HOSTS;
 
   // Table lines this far apart share a bank, and a set if the set index is taken from the low
@@ -27,6 +25,10 @@ module gx_test_hot_lines;
 
   int unsigned rounds = 4;
   int unsigned round_requests = 200;
+
+  // Pages of each host that the traffic and the commands use, and lines of each page
+  longint unsigned pages = 6;
+  int unsigned lines_per_page = 4;
 
   // Parts of the stimulus, each of which can be turned off to reduce a failure
   bit use_commands = 1'b1;
@@ -58,7 +60,7 @@ module gx_test_hot_lines;
 
   function automatic int unsigned near_pages(int unsigned host);
     int unsigned count = 0;
-    for (longint unsigned page = 0; page < PAGES; page++) begin
+    for (longint unsigned page = 0; page < pages; page++) begin
       if (model.place_of(env.pool_page(host, page)).tier == GX_TIER_NEAR) count++;
     end
     return count;
@@ -126,7 +128,7 @@ module gx_test_hot_lines;
     commands_done = 1'b0;
     while (traffic_running) begin
       int unsigned host = $urandom_range(1) ? HOSTS - 1 : $urandom_range(HOSTS - 1);
-      longint unsigned page = $urandom_range(PAGES - 1);
+      longint unsigned page = $urandom_range(pages - 1);
       cmd_op_e op = cmd_op_e'($urandom_range(3, 1));
       gx_tier_e tier = gx_tier_e'($urandom_range(2) == 0);
       cpl_status_e expected = expected_status(op, host, page, tier);
@@ -154,7 +156,7 @@ module gx_test_hot_lines;
 
   // Host line of one of the few lines of a hot page that the hosts use
   function automatic hline_t hot_line(int unsigned host);
-    return host_line(host, $urandom_range(PAGES - 1), $urandom_range(LINES_PER_PAGE - 1));
+    return host_line(host, $urandom_range(pages - 1), $urandom_range(lines_per_page - 1));
   endfunction
 
   function automatic mask_t draw_strobe();
@@ -408,7 +410,7 @@ module gx_test_hot_lines;
   task automatic learn_moved_pages();
     foreach (moved[pool]) begin
       for (int host = 0; host < HOSTS; host++) begin
-        if (pool >= setup.host_pool_base[host] && pool < setup.host_pool_base[host] + PAGES) begin
+        if (pool >= setup.host_pool_base[host] && pool < setup.host_pool_base[host] + pages) begin
           env.write_page(host, pool - setup.host_pool_base[host]);
         end
       end
@@ -417,7 +419,7 @@ module gx_test_hot_lines;
     env.settle();
     foreach (moved[pool]) begin
       for (int host = 0; host < HOSTS; host++) begin
-        if (pool >= setup.host_pool_base[host] && pool < setup.host_pool_base[host] + PAGES) begin
+        if (pool >= setup.host_pool_base[host] && pool < setup.host_pool_base[host] + pages) begin
           env.learn_frame(host, pool - setup.host_pool_base[host], model.place_of(pool).tier);
         end
       end
@@ -427,6 +429,8 @@ module gx_test_hot_lines;
   task automatic run();
     void'($value$plusargs("hot_rounds=%d", rounds));
     void'($value$plusargs("hot_requests=%d", round_requests));
+    void'($value$plusargs("hot_pages=%d", pages));
+    void'($value$plusargs("hot_lines_per_page=%d", lines_per_page));
     void'($value$plusargs("hot_stride=%d", conflict_stride));
     void'($value$plusargs("hot_commands=%d", use_commands));
     void'($value$plusargs("hot_reuse=%d", use_reuse));
@@ -438,7 +442,7 @@ module gx_test_hot_lines;
     setup = add_sweep(default_setup(HOSTS, RANGE_PAGES), HOSTS);
     setup.near_frames = 128;
     for (int host = 0; host < HOSTS; host++) begin
-      setup.cap[host] = PAGES / 2;
+      setup.cap[host] = pages / 2;
       setup.weight[host] = $urandom_range(4, 1);
     end
     for (int channel = 0; channel < TB_CHANNELS; channel++)
@@ -451,7 +455,7 @@ module gx_test_hot_lines;
       mem[where.channel].watched[where.caddr] = 0;
     end
     note($sformatf(
-         "%0d hosts on %0d pages each, one table line a host, %0d rounds", HOSTS, PAGES, rounds));
+         "%0d hosts on %0d pages each, one table line a host, %0d rounds", HOSTS, pages, rounds));
 
     traffic_running = 1'b1;
     commands_done = !use_commands;
