@@ -297,3 +297,14 @@ data corruption or hang.
        bound of 294 cycles allows a turn of each of seven other hosts, the
        longest of 48 misses takes 217 cycles and the test passes. The small
        test stays in ``dv/tests.list`` marked as a known issue.
+   * - Refills of other hosts' table lines in ``hot_lines``
+     - Test gap
+     - The test pushes hot table lines out of the remap cache with reads of
+       the last host, of ten table lines at multiples of banks times sets
+       from each hot line. The last host's own line is read from the table 6
+       to 26 times a run, but the line of every other host only 1 to 4 times,
+       its cold miss included. The reason was not found, since the
+       specification gives neither the set index nor the replacement order
+       beyond least recently used. Fills that carry a request during copies
+       are therefore mostly fills of the last host's line, and those of the
+       other hosts come mostly from the cold start.
