@@ -302,7 +302,7 @@ data corruption or hang.
      - The test pushes hot table lines out of the remap cache with reads of
        the last host, of ten table lines at multiples of banks times sets
        from each hot line. The last host's own line is read from the table 6
-       to 26 times a run, but the line of every other host only 1 to 4 times,
+       to 26 times a run, but the line of every other host only 1 to 6 times,
        its cold miss included. The reason was not found, since the
        specification gives neither the set index nor the replacement order
        beyond least recently used. Fills that carry a request during copies

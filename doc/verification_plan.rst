@@ -1215,13 +1215,14 @@ self-tests also pass on Verilator, on both builds.
      - pass
      - pass
      - Also passes with seeds 7 and 8 on both builds, with eight rounds of
-       400 requests (seeds 21 to 26, small build), with two pages of one line
-       a host in eight rounds of 400 (seeds 41 to 43, small build), and with
-       two pages of two lines in six rounds of 300 (seed 31, large build).
+       400 requests (seeds 21 to 26 on the small build, seed 32 on the large
+       build), with two pages of one line a host in eight rounds of 400
+       (seeds 41 to 43, small build), and with two pages of two lines in six
+       rounds of 300 (seed 31, large build).
        At the default size a run moves 26 to 48 pages, flushes a host 0 to 3
        times and sends 57 to 231 requests in the cycle of the response of
        their tag, and the longer runs move 75 to 151 pages. The last host's
-       table line is read 6 to 26 times a run, the other hosts' lines 1 to 4
+       table line is read 6 to 26 times a run, the other hosts' lines 1 to 6
        times. No failure of the design was found
 
 Since the class share checker and the tag reuse of the host agent were added,
