@@ -244,8 +244,11 @@ data corruption or hang.
        can pass the flight compare and be promoted twice. The test passes
        with the channel timing before the completion ports and the reordering
        in the sub-queues, and the race was not seen there in three seeds. The
-       policy engine and the hot-page tracker were not changed. The test stays
-       in ``dv/tests.list`` marked as a known issue.
+       policy engine and the hot-page tracker were not changed. Since the
+       phase of exact counts sends each far access only once the one before
+       it has issued, the fixed seed runs with other timing and promotes all
+       64, and the whole test passed once. The race is not fixed, so the test
+       stays in ``dv/tests.list`` marked as a known issue.
    * - Copy rate against the class share
      - Missed target, failing test
      - By *Migration* a far channel copies min(s / 4096, T / R) lines per

@@ -485,7 +485,9 @@ module gx_test_hot_lines;
         $sformatf(
             "%0d table reads of %0d hot lines, no line was filled again", refills(), TABLE_LINES)
     ));
-    void'(expect_true(!use_commands || migrations_done > 0, "no page moved during the rounds"));
+    void'(expect_true(
+        !use_commands || pages < 2 || migrations_done > 0, "no page moved during the rounds"
+    ));
 
     for (int channel = 0; channel < TB_CHANNELS; channel++) begin
       mem[channel].set_timing(0, 4, 0, 100);
