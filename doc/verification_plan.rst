@@ -1218,8 +1218,9 @@ self-tests also pass on Verilator, on both builds.
      - Also passes with seeds 7 and 8 on both builds, with eight rounds of
        400 requests (seeds 21 to 26 on the small build, seed 32 on the large
        build), with two pages of one line a host in eight rounds of 400
-       (seeds 41 to 43, small build), and with two pages of two lines in six
-       rounds of 300 (seed 31, large build).
+       (seeds 41 to 43, small build), with two pages of two lines in six
+       rounds of 300 (seed 31, large build), and with one line a host, where
+       no page can move (seed 51 on the small build, 52 on the large build).
        At the default size a run moves 26 to 48 pages, flushes a host 0 to 3
        times and sends 57 to 231 requests in the cycle of the response of
        their tag, and the longer runs move 75 to 151 pages. The last host's
