@@ -40,22 +40,21 @@ data corruption or hang.
        these changes of timing moves one victim just over the target. With 12
        entries requests leave the banks sooner and wait longer at the
        channels, with and without the aggressor. The test stays in
-       ``dv/tests.list`` marked as a known issue. The ``make perf`` run over 200,000 cycles after warm-up
-       (``gx_top_isolation_full_large``), which the target names, has not
-       been repeated on the integrated design.
-   * - Dropped sample in ``gx_top_tiering_small``
-     - Failing test, test gap
-     - The phase of exact counts issues one far access every four cycles and
-       requires that no hot-page sample is dropped. Two banks that translate
-       far requests in one cycle drop one sample by *Hot-page tracker* in the
-       microarchitecture, and the pacing at the host port does not keep the
-       banks apart: a host whose sub-queue credits run out at the far channel
-       queues in its bank, and the bank then grants back to back. Since the
-       bank write queue drains into free cycles and fills translate their
-       request, the timing of the earlier phases differs, one grant of bank 0
-       meets one of bank 3, and the test reports one dropped sample. The
-       histograms still match. The test stays in ``dv/tests.list`` marked as
-       a known issue until it paces by translation or allows for the drops.
+       ``dv/tests.list`` marked as a known issue. 
+       Measured before the spare credit, the sub-queues of 12 entries and the
+       walker change, over the 200,000
+       cycles after warm-up that the target names (``make perf``,
+       ``gx_top_isolation_full_large``) every victim's
+       mean read latency is 10.0 to 11.7% above the run without the
+       aggressor (106.5 to 107.6 cycles without it, 118.0 to 119.5 with it),
+       and every victim gets 96.6 to 97.2% of its demand (99.1 to 100.0%
+       without it). Per stage, with the aggressor against without it: request
+       to bank grant 15.9 to 17.5 against 6.9 to 7.8 cycles, bank grant to
+       translated queue 5.0 in both, translated queue to AR 7.7 to 8.1
+       against 5.5 to 6.1, AR to R 84.3 to 84.6 against 84.1 to 84.2, and R
+       to response 4.7 against 4.8. The aggressor is delivered 0.152 reads a
+       cycle. The run took 1,589 s on a loaded machine, and has not been repeated
+       on the current design.
    * - Zipf target at full size
      - Missed target
      - At full size, measured before the copies were moved onto pool
@@ -232,18 +231,6 @@ data corruption or hang.
        2,587 cycles. A trial with 16 credits gave 86.4%.
        ``gx_top_alone_then_all_small`` stays in ``dv/tests.list`` marked as a
        known issue.
-   * - A sample dropped after a hazard wait
-     - Failing test
-     - ``gx_top_tiering_small`` (its fixed seed) reports one dropped sample in
-       its first counts, where it expects none because its hosts space their
-       far accesses 4 cycles apart. A read of host 0 meets an outstanding write
-       of its line and waits a far round trip for its response, host 0's
-       sub-queue fills, and the requests held behind it are translated back to
-       back. The last of them reaches the far sketch in the same cycle as a
-       translation of host 1 in another bank, and *Hot-page tracker* drops one
-       of them. The spacing at the hosts therefore does not keep the
-       translations of a far channel apart. The test passed with the channel
-       timing before this branch's changes, and passes with another seed. It
        stays in ``dv/tests.list`` marked as a known issue.
    * - Copy rate against the class share
      - Missed target, failing test
@@ -282,3 +269,14 @@ data corruption or hang.
        A migration already requested is not taken back, so the engine only
        drops a swap whose kept page leaves before its demotion is sent (see
        *Policy engine* in the microarchitecture). No data moves wrongly.
+   * - Refills of other hosts' table lines in ``hot_lines``
+     - Test gap
+     - The test pushes hot table lines out of the remap cache with reads of
+       the last host, of ten table lines at multiples of banks times sets
+       from each hot line. The last host's own line is read from the table 6
+       to 26 times a run, but the line of every other host only 1 to 6 times,
+       its cold miss included. The reason was not found, since the
+       specification gives neither the set index nor the replacement order
+       beyond least recently used. Fills that carry a request during copies
+       are therefore mostly fills of the last host's line, and those of the
+       other hosts come mostly from the cold start.
