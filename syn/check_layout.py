@@ -16,7 +16,8 @@ COUNT_LINE = re.compile(r"^(\w+) (\d+)$")
 PORT_LINE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?\\?(\S+?)\s*;$")
 DELAY_LINE = re.compile(
     rf"^set_(input|output)_delay ({NUMBER}) -clock \[get_clocks \{{\w+\}}\]"
-    r"((?: -(?:min|max|rise|fall|add_delay))+) \[get_ports \{([^}]+)\}\]$"
+    r"((?: -(?:min|max|rise|fall|add_delay))+)(?: -reference_pin \[get_pins \{([^}]+)\}\])?"
+    r" \[get_ports \{([^}]+)\}\]$"
 )
 CLOCK_LINE = re.compile(
     rf"^create_clock -name \w+ -period {NUMBER}(?: -waveform \{{[^}}]*\}})?(?: \[get_ports \{{(\S+)\}}\])?\s*$"
@@ -146,16 +147,18 @@ def check_constraints(checker, sdc_path, ports):
         return
     delays = {(direction, bound): set() for direction in ("input", "output") for bound in ("min", "max")}
     clocks = set()
+    references = set()
     for number, line in enumerate(lines, 1):
         if line.startswith(("set_input_delay", "set_output_delay")):
             match = DELAY_LINE.match(line)
             if not match:
                 checker.fail(f"{sdc_path.name}:{number}: unparsed line: {line}")
                 continue
-            direction, _, options, port = match.groups()
+            direction, _, options, reference, port = match.groups()
             bounds = [bound for bound in ("min", "max") if f"-{bound}" in options.split()]
             for bound in bounds or ("min", "max"):
                 delays[(direction, bound)].add(port)
+            references.add(reference)
         elif line.startswith("create_clock"):
             if match := CLOCK_LINE.match(line):
                 if match.group(1):
@@ -167,6 +170,14 @@ def check_constraints(checker, sdc_path, ports):
 
     if not clocks:
         checker.fail(f"{sdc_path.name}: no clock on a port")
+
+    # Port delays count from the clock arrival at one register, at each corner
+    if None in references:
+        checker.fail(f"{sdc_path.name}: port delays without a reference pin")
+    elif len(references) > 1:
+        checker.fail(f"{sdc_path.name}: port delays on {len(references)} reference pins")
+    elif references:
+        checker.passed(f"port delays count from {references.pop()}")
     if ports["inout"]:
         checker.fail(f"{len(ports['inout'])} inout ports, which the constraints do not cover")
 

@@ -7,13 +7,6 @@
 set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Clock of the registers outside
-# The registers on the other side of the ports are a virtual clock of the same
-# period, because their clock comes through a tree like this block's own. The
-# router gives it the arrival of this block's tree, so that the insertion delay
-# that both sides share is not charged to the port paths.
-create_clock -name clk_ports -period $clock_period
-
 # Port budgets
 # The host link controllers, the memory controllers and the APB bridge run on
 # clk. Each side of a port path gets a fifth of the period, and the minimum
@@ -24,12 +17,28 @@ set input_min 50
 set output_max [expr {0.2 * $clock_period}]
 set output_min -20
 
+# Clock of the registers outside
+# The registers on the other side of the ports sit behind a clock tree like
+# this block's own, so the port delays count from the arrival of clk at one of
+# the block's registers, a control register of the APB unit. That arrival is
+# propagated at each corner, so hold at BC sees the BC tree and setup at WC the
+# WC tree. A virtual clock cannot do this, because its one latency range
+# covers both corners. Synthesis reads the RTL, where the register has another
+# name, and times the ports from the clock port, which is the same while
+# clocks are ideal.
+set reference_register {u_top.u_csr.init_start$_DFF_PN0_}
+set reference_pins [get_pins -quiet "$reference_register/CLK"]
+set reference {}
+if {[llength $reference_pins] == 1} {
+  set reference [list -reference_pin $reference_pins]
+}
+
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 
-set_input_delay -clock clk_ports -max $input_max $data_inputs
-set_input_delay -clock clk_ports -min $input_min $data_inputs
-set_output_delay -clock clk_ports -max $output_max [all_outputs]
-set_output_delay -clock clk_ports -min $output_min [all_outputs]
+set_input_delay -clock clk -max $input_max {*}$reference $data_inputs
+set_input_delay -clock clk -min $input_min {*}$reference $data_inputs
+set_output_delay -clock clk -max $output_max {*}$reference [all_outputs]
+set_output_delay -clock clk -min $output_min {*}$reference [all_outputs]
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

@@ -4,6 +4,12 @@ set report_path $::env(REPORTS_DIR)/6_layout.rpt
 set report [open $report_path w]
 
 proc worst_slack {args} {
+  # Take a list of no pins as no path
+  foreach {option value} $args {
+    if {$option in {-from -to} && [llength $value] == 0} {
+      return none
+    }
+  }
   set ends [find_timing_paths {*}$args -sort_by_slack -group_path_count 1]
   if {[llength $ends] == 0} {
     return none
