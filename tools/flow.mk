@@ -38,9 +38,8 @@ synth_command = SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_SDC=$(3) SYNTH_OUT=$(4) SY
 ROUTER := laypnr
 ROUTER_EXE = $(shell command -v $(ROUTER))
 # Variables that make pnr passes to the stock flow
-# The hook keeps the virtual clock of the port partners (syn/gx_top.sdc) at the
-# arrival of the clock tree at every step.
-ROUTER_FLOW_VARS = OPENROAD_EXE=$(ROUTER_EXE) PRE_SYNTH_TCL=$(abspath tools/pnr_pre_synth.tcl)
+# The hook repairs hold once more on extracted wires after detailed routing.
+ROUTER_FLOW_VARS = OPENROAD_EXE=$(ROUTER_EXE) POST_DETAIL_ROUTE_TCL=$(abspath tools/pnr_post_route.tcl)
 
 # Equivalence
 EQUIV := eqcheck
