@@ -23,9 +23,8 @@ set output_min -20
 # the block's registers, a control register of the APB unit. That arrival is
 # propagated at each corner, so hold at BC sees the BC tree and setup at WC the
 # WC tree. A virtual clock cannot do this, because its one latency range
-# covers both corners. Synthesis reads the RTL, where the register has another
-# name, and times the ports from the clock port, which is the same while
-# clocks are ideal.
+# covers both corners. Synthesis, whose clocks are ideal, takes the reference
+# as the clock itself.
 set reference_register {u_top.u_csr.init_start$_DFF_PN0_}
 set reference_pins [get_pins -quiet "$reference_register/CLK"]
 set reference {}
