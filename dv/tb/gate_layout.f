@@ -30,6 +30,8 @@ dv/tests/gx_test_init_state.sv
 dv/tests/gx_test_tiering.sv
 dv/tests/gx_test_throughput.sv
 dv/tests/gx_test_tags.sv
+dv/tests/gx_test_flush_tags.sv
+dv/tests/gx_test_sketch.sv
 dv/tests/gx_test_weights.sv
 dv/tests/gx_test_alone_then_all.sv
 dv/tests/gx_test_table_backlog.sv
