@@ -9,7 +9,7 @@
 set extract_args [list -ext_model_file $::env(RCX_RULES)]
 if {[catch {
   log_cmd repair_routed_timing -rounds 2 -hold_margin 5 -extract_args $extract_args \
-    -route_args [list -droute_time_limit 1200]
+    -route_args [list -droute_time_limit 600]
 } message]} {
   puts "Hold repair on extracted wires failed: $message"
 }
