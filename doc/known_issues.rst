@@ -66,21 +66,17 @@ data corruption or hang.
      - In ``gx_top_commands_large``, 64 pins with eight commands queued took
        about 70,000 cycles, about 1,100 cycles a page. No target binds this
        figure directly, but the Zipf target needs faster copies.
-   * - Hold of the layout build at the fast corner
-     - Missed target
-     - ``make pnr`` routes the layout build with no DRC violation and meets
-       setup at both corners, but 89 endpoints miss hold at BC by up to
-       14.0 ps: 82 outputs and 7 inputs of register file macros. The worst
-       path runs from ``u_top.g_chan[1].u_chan.u_axi.u_w_fifo.storage[0][219]``
-       to the output ``far_axi_req[300]``. Output hold is checked against the
-       late latency of the virtual port clock (576 ps, the arrival of the tree
-       at WC), while the data leave at the BC arrival of about 245 ps, so every
-       output path is padded by some 200 ps of hold buffers, and the repair,
-       which works on estimated wires, left too little after extraction. A
-       hold margin of 50 ps on every endpoint added about 100,000 hold
-       buffers, raised the violations of the router's first pass from 55,000
-       to 72,000, and the router was killed when the machine ran out of
-       memory, so that margin was taken back.
+   * - Port timing of the layout build
+     - Limitation
+     - ``make pnr`` meets setup and hold at WC and BC (README, *Layout*).
+       The port delays count from the clock arrival at one register of the
+       block (``u_top.u_csr.init_start``), which stands for the registers
+       on the other side of every port. The clock tree step reported
+       latencies of 420 ps to 731 ps over the registers and macros, so a
+       register elsewhere in the tree would move the slack of every port path
+       by up to 310 ps. The real figure depends
+       on the tree of the block at the other end of each port, which is not
+       known.
    * - Clock of the large build
      - Limitation
      - ``make synth`` meets the 2.5 ns clock at the slow corner with 58 ps to
