@@ -1043,27 +1043,36 @@ the policy engine in ``zipf`` and the bank and channel arbiter probes of
    * - Check
      - Result
    * - ``gx_top_main_layout`` on the RTL
-     - pass, 48,538 checks, 98,215 cycles
+     - pass, 48,538 checks (74 s)
    * - ``make gate-sim``
-     - pass, 48,538 checks in 454 to 763 s on the netlist, and the same 51
-       lines as the RTL run. Given as ``GATE_NETLIST``, the netlist
-       synthesized under the constraints of the layout flow (364 s), the
-       routed netlist of ``make pnr`` (916 s) and that of an earlier trial
-       run of the flow (504 s) pass in the same way.
+     - pass on the netlist of the current RTL (439,462 cells), 48,538
+       checks in 1,349 s on a loaded machine, and the same 51 lines as the
+       RTL run. On the earlier RTL the synthesized netlist passed in 454 to
+       763 s, and, given as ``GATE_NETLIST``, the netlist synthesized under
+       the constraints of the layout flow (364 s), the routed netlist of the
+       first ``make pnr`` (916 s) and that of an earlier trial run of the flow
+       (504 s) passed in the same way.
    * - ``make gate-reset``
-     - pass on the same four netlists. All 19 control outputs are unknown
-       before reset and none is unknown in the 800 cycles after it, so no
-       control register without reset was found.
+     - pass on the netlist of the current RTL and on the four netlists of
+       the earlier RTL. All 19 control outputs are unknown before reset and
+       none is unknown in the 800 cycles after it, so no control register
+       without reset was found.
    * - ``make equiv-synth``
-     - equivalent, 996 to 1,347 s on two threads, peak 13.2 GB
+     - equivalent on the earlier RTL, 996 to 1,347 s on two threads, peak
+       13.2 GB. Not run on the current RTL.
    * - ``make equiv-routed``
-     - equivalent for the routed netlist of ``make pnr`` (521,203 cells, the
-       flow had already left out the fill and tap cells), 676 s on two
-       threads, peak 13.2 GB. The stages came from a synthesis run under the
-       constraints of the layout flow, which wrote the same netlist as
-       ``make pnr``. The routed netlist of an earlier trial run of the flow
-       was proved too (1,068 s), and so was a placed netlist of that run,
-       written with its 29,384 tap cells, which were dropped (1,203 s).
+     - equivalent for the routed netlist of the first ``make pnr`` on the
+       earlier RTL (521,203 cells, the flow had already left out the fill
+       and tap cells), 676 s on two threads, peak 13.2 GB. The stages came
+       from a synthesis run under the constraints of the layout flow, which
+       wrote the same netlist as ``make pnr``. The routed netlist of an
+       earlier trial run of the flow was proved too (1,068 s), and so was a
+       placed netlist of that run, written with its 29,384 tap cells, which
+       were dropped (1,203 s). Not run on the routed netlist of the second
+       ``make pnr`` on the current RTL (515,076 cells), because the machine
+       never had the 16 GB free that the proof needs with a margin. Its
+       synthesized netlist is the one that ``make gate-synth`` writes, byte
+       for byte, so the stages for the proof are ready.
 
 The routed proof needs about 13 GB. Twice it gave no answer (exit 2), which
 counts as a failure. In the first run the kernel stopped the checker for
