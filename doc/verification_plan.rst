@@ -1068,11 +1068,10 @@ the policy engine in ``zipf`` and the bank and channel arbiter probes of
        wrote the same netlist as ``make pnr``. The routed netlist of an
        earlier trial run of the flow was proved too (1,068 s), and so was a
        placed netlist of that run, written with its 29,384 tap cells, which
-       were dropped (1,203 s). Not run on the routed netlist of the second
-       ``make pnr`` on the current RTL (515,076 cells), because the machine
-       never had the 16 GB free that the proof needs with a margin. Its
-       synthesized netlist is the one that ``make gate-synth`` writes, byte
-       for byte, so the stages for the proof are ready.
+       were dropped (1,203 s). The routed netlist of the second ``make pnr``
+       on the current RTL (515,076 cells) is equivalent too, 709 s on two
+       threads, peak 9.7 GB, with the stages of ``make gate-synth``, whose
+       netlist is the one that ``make pnr`` synthesized, byte for byte.
 
 The routed proof needs about 13 GB. Twice it gave no answer (exit 2), which
 counts as a failure. In the first run the kernel stopped the checker for
