@@ -1163,7 +1163,7 @@ the policy engine in ``zipf`` and the bank and channel arbiter probes of
    * - ``gx_top_main_layout`` on the RTL
      - pass, 48,538 checks (74 s)
    * - ``make gate-sim``
-     - pass on the netlist of the current RTL (439,462 cells), 48,538
+     - pass on the netlist of the later RTL of the second layout (439,462 cells), 48,538
        checks in 1,349 s on a loaded machine, and the same 51 lines as the
        RTL run. On the earlier RTL the synthesized netlist passed in 454 to
        763 s, and, given as ``GATE_NETLIST``, the netlist synthesized under
@@ -1171,13 +1171,13 @@ the policy engine in ``zipf`` and the bank and channel arbiter probes of
        first ``make pnr`` (916 s) and that of an earlier trial run of the flow
        (504 s) passed in the same way.
    * - ``make gate-reset``
-     - pass on the netlist of the current RTL and on the four netlists of
+     - pass on the netlist of the later RTL of the second layout and on the four netlists of
        the earlier RTL. All 19 control outputs are unknown before reset and
        none is unknown in the 800 cycles after it, so no control register
        without reset was found.
    * - ``make equiv-synth``
      - equivalent on the earlier RTL, 996 to 1,347 s on two threads, peak
-       13.2 GB. Not run on the current RTL.
+       13.2 GB. Not run on the later RTL of the second layout.
    * - ``make equiv-routed``
      - equivalent for the routed netlist of the first ``make pnr`` on the
        earlier RTL (521,203 cells, the flow had already left out the fill
@@ -1187,7 +1187,7 @@ the policy engine in ``zipf`` and the bank and channel arbiter probes of
        earlier trial run of the flow was proved too (1,068 s), and so was a
        placed netlist of that run, written with its 29,384 tap cells, which
        were dropped (1,203 s). The routed netlist of the second ``make pnr``
-       on the current RTL (515,076 cells) is equivalent too, 709 s on two
+       on the later RTL of the second layout (515,076 cells) is equivalent too, 709 s on two
        threads, peak 9.7 GB, with the stages of ``make gate-synth``, whose
        netlist is the one that ``make pnr`` synthesized, byte for byte.
 
