@@ -120,6 +120,7 @@ var
   accessed: array [way_t] of boolean;
   queue_count: queue_t;
   queue: array [0..QUEUE-1] of queued_t;
+  pending: writes_t;
   read_stage: op_t;
   compare_stage: view_stage_t;
   select_stage: view_stage_t;
@@ -207,10 +208,12 @@ begin
 end;
 
 -- Grant a line writer only while the queue, less the line written in this
--- cycle, has room for it and for every writer ahead of it
+-- cycle, has room for it, for the line in the change register and for every
+-- writer ahead of it
 function room(): boolean;
 begin
-  return queue_count - (head_written() ? 1 : 0) + writers_in_flight() + 1 <= QUEUE;
+  return queue_count - (head_written() ? 1 : 0) + (pending.line ? 1 : 0) +
+         writers_in_flight() + 1 <= QUEUE;
 end;
 
 procedure clear_op(var op: op_t);
@@ -513,15 +516,22 @@ begin
   issue_read(m);
 end;
 
--- Replace each way by the newest queued line and the translation stage's
--- write of the same cycle
-procedure forward(var view: views_t; writes: writes_t);
+-- Replace each way by the newest queued line, the change register when asked,
+-- and the translation stage's write of the same cycle
+procedure forward(var view: views_t; writes: writes_t; registered: boolean);
 begin
   for i := 0 to QUEUE - 1 do
     if i < queue_count then
       view[queue[i].way].valid := true;
       view[queue[i].way].word := queue[i].word;
     end;
+  end;
+  if registered & pending.line then
+    view[pending.line_way].valid := true;
+    view[pending.line_way].word := pending.word;
+  end;
+  if registered & pending.access then
+    view[pending.access_way].access := pending.access_value;
   end;
   if writes.line then
     view[writes.line_way].valid := true;
@@ -540,6 +550,19 @@ begin
       undefine view[w];
       view[w].valid := false;
     end;
+  end;
+end;
+
+-- Forget the fields of a change register that writes nothing
+procedure tidy_writes(var w: writes_t);
+begin
+  if !w.line then
+    undefine w.line_way;
+    undefine w.word;
+  end;
+  if !w.access then
+    undefine w.access_way;
+    undefine w.access_value;
   end;
 end;
 
@@ -575,7 +598,7 @@ begin
   translate_stage.op.valid := false;
   if select_stage.op.valid then
     view := select_stage.view;
-    forward(view, writes);
+    forward(view, writes, false);
     tidy(view);
     translate_stage.op := select_stage.op;
     translate_stage.view := view;
@@ -599,15 +622,15 @@ begin
     for w: way_t do
       view[w].valid := valid[w];
     end;
-    forward(view, writes);
+    forward(view, writes, true);
     tidy(view);
     select_stage.op := compare_stage.op;
     select_stage.view := view;
   end;
 
   -- Read the RAMs as they are before the edge. The accessed bits that the
-  -- translation stage writes in the same cycle replace the read of their
-  -- way, because the accessed-bit RAM returns the old bits.
+  -- change register writes in the same cycle replace the read of their way,
+  -- because the accessed-bit RAM returns the old bits.
   undefine compare_stage;
   compare_stage.op.valid := false;
   if read_stage.valid then
@@ -616,12 +639,13 @@ begin
       compare_stage.view[w].word := ram[w];
       compare_stage.view[w].access := accessed[w];
     end;
-    if writes.access then
-      compare_stage.view[writes.access_way].access := writes.access_value;
+    if pending.access then
+      compare_stage.view[pending.access_way].access := pending.access_value;
     end;
   end;
 
-  -- Write the queue head, queue the new line and write the accessed bit
+  -- Write the queue head, queue the registered line, write the registered
+  -- accessed bit and register the new change
   if ram_write then
     ram[queue[0].way] := queue[0].word;
     for i := 0 to QUEUE - 2 do
@@ -632,17 +656,19 @@ begin
     queue_count := queue_count - 1;
     undefine queue[queue_count];
   end;
-  if writes.line then
+  if pending.line then
     if queue_count = QUEUE then
       error "write queue overflow";
     end;
-    queue[queue_count].way := writes.line_way;
-    queue[queue_count].word := writes.word;
+    queue[queue_count].way := pending.line_way;
+    queue[queue_count].word := pending.word;
     queue_count := queue_count + 1;
   end;
-  if writes.access then
-    accessed[writes.access_way] := writes.access_value;
+  if pending.access then
+    accessed[pending.access_way] := pending.access_value;
   end;
+  pending := writes;
+  tidy_writes(pending);
 
   read_stage := incoming;
 end;
@@ -661,6 +687,9 @@ begin
   end;
   undefine queue;
   queue_count := 0;
+  undefine pending;
+  pending.line := false;
+  pending.access := false;
   clear_op(read_stage);
   undefine compare_stage;
   compare_stage.op.valid := false;
@@ -848,6 +877,7 @@ end;
 function holds_cached(w: way_t): boolean;
 var
   word: word_t;
+  access: boolean;
 begin
   word := ram[w];
   for i := 0 to QUEUE - 1 do
@@ -855,8 +885,15 @@ begin
       word := queue[i].word;
     end;
   end;
+  if pending.line & pending.line_way = w then
+    word := pending.word;
+  end;
+  access := accessed[w];
+  if pending.access & pending.access_way = w then
+    access := pending.access_value;
+  end;
   return word.tag = cache[w].tag & word.entry = cache[w].data.entry &
-         accessed[w] = cache[w].data.access;
+         access = cache[w].data.access;
 end;
 
 invariant "cached lines match the table"
@@ -869,7 +906,7 @@ invariant "no line cached twice"
     v = w | !cache[v].valid | !cache[w].valid | cache[v].tag != cache[w].tag
   endforall endforall;
 
-invariant "RAM and write queue hold the cached set"
+invariant "RAM, write queue and change register hold the cached set"
   forall w: way_t do
     !cache[w].valid | holds_cached(w)
   endforall;
@@ -911,6 +948,12 @@ cover "commit and fill of one set in adjacent cycles"
   (translate_stage.op.kind = OP_COMMIT & select_stage.op.kind = OP_FILL |
    translate_stage.op.kind = OP_FILL & select_stage.op.kind = OP_COMMIT);
 
+cover "registered line forwarded in tag compare"
+  compare_stage.op.valid & pending.line;
+
+cover "registered accessed bit meets a read of its way"
+  read_stage.valid & pending.access;
+
 cover "queued line waits for a read to leave the port"
   queue_count > 0 & read_stage.valid;
 
@@ -941,4 +984,5 @@ cover "fill evicts a dirty line"
 
 liveness "every op completes and the write queue drains"
   !requester_busy & engine != ENGINE_BUSY & queue_count = 0 &
+  !pending.line & !pending.access &
   forall m: mshr_t do mshr[m].state = MSHR_FREE endforall;
