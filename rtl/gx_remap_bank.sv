@@ -109,6 +109,7 @@ module gx_remap_bank
   logic [CFG.ways-1:0] read_pinned;
   logic [CFG.ways-2:0] read_plru;
   gx_rchg_t change;
+  gx_rchg_t write_change;
 
   // Lookup
   logic address_install;
@@ -234,6 +235,7 @@ module gx_remap_bank
       .read_pinned(read_pinned),
       .read_plru(read_plru),
       .change(change),
+      .write_change(write_change),
       .queue_valid(queue_valid),
       .queue_line(queue_line),
       .invalidate(init_start)
@@ -257,6 +259,7 @@ module gx_remap_bank
       .read_pinned(read_pinned),
       .read_plru(read_plru),
       .change(change),
+      .write_change(write_change),
       .queue_valid(queue_valid),
       .queue_line(queue_line),
       .grant_hold(grant_hold),

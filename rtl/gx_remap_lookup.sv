@@ -28,8 +28,13 @@ module gx_remap_lookup
     input logic [CFG.ways-1:0] read_pinned,
     input logic [CFG.ways-2:0] read_plru,
 
-    // Change made by the translation stage this cycle, and the queued lines
+    // Change made by the translation stage this cycle, the change register
+    // and the queued lines
     input gx_rchg_t change,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the fields that the RAMs and flops take are read.
+    input gx_rchg_t write_change,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [QUEUE_DEPTH-1:0] queue_valid,
     input gx_line_write_t [QUEUE_DEPTH-1:0] queue_line,
     output gx_grant_hold_t grant_hold,
@@ -114,12 +119,17 @@ module gx_remap_lookup
   logic [GX_TLINE_W-1:0] read_tline;
   logic [GX_SET_W-1:0] read_set;
   logic [GX_TLINE_W-1:0] read_tag_of_op;
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the flop fields of the last change are used here.
-  gx_rchg_t change_q;
-  // verilator lint_on UNUSEDSIGNAL
   logic [WAYS-1:0] forward_hit;
   logic [WAYS-1:0][QUEUE_W-1:0] forward_index;
+  logic held_set;
+  logic [WAY_W-1:0] held_way;
+  logic [GX_ENTRIES_PER_TLINE-1:0] held_access;
+  logic [WAYS-1:0] held_line;
+  logic [WAYS-1:0] queue_forward;
+  logic [WAYS-1:0] base_locked;
+  logic [WAYS-1:0][GX_HOST_W-1:0] base_owner;
+  logic [WAYS-1:0][GX_TLINE_W-1:0] base_tag;
+  gx_tline_t [WAYS-1:0] base_line;
 
   logic [WAYS-1:0] meta_valid;
   logic [WAYS-1:0] meta_dirty;
@@ -250,16 +260,18 @@ module gx_remap_lookup
 
   // Report queued lines and room to the arbiter
   // A line that is written in this cycle no longer counts, because it has
-  // left the queue by the next cycle. Room is counted for every operation
-  // that can write a line from its grant on.
+  // left the queue by the next cycle. Room is counted for the line in the
+  // change register and for every operation that can write a line from its
+  // grant on.
   always_comb begin
-    writes_ahead = COUNT_W'(address_valid && rop_writes_line(address_op.kind)) +
+    writes_ahead = COUNT_W'(change_writes_line(write_change)) +
+        COUNT_W'(address_valid && rop_writes_line(address_op.kind)) +
         COUNT_W'(read_stage_valid && rop_writes_line(read_op.kind)) +
         COUNT_W'(select_stage_valid && rop_writes_line(select_stage_op.kind)) +
         COUNT_W'(xlate_valid && rop_writes_line(xlate_op.kind));
     queued = COUNT_W'($countones(queue_valid));
     queue_pop = queue_valid[0] && !address_valid;
-    grant_hold.waiting = queued > COUNT_W'(queue_pop);
+    grant_hold.waiting = queued + COUNT_W'(change_writes_line(write_change)) > COUNT_W'(queue_pop);
     grant_hold.no_room = 32'(queued) - 32'(queue_pop) + 32'(writes_ahead) + 1 > QUEUE_DEPTH;
   end
 
@@ -268,13 +280,11 @@ module gx_remap_lookup
     if (!rst_n) begin
       read_stage_valid <= 1'b0;
       read_op <= '0;
-      change_q <= '0;
     end else begin
       read_stage_valid <= address_valid;
       if (address_valid) begin
         read_op <= address_op;
       end
-      change_q <= change;
     end
   end
 
@@ -297,34 +307,57 @@ module gx_remap_lookup
     end
   end
 
+  // Put the change register's writes to the set in place of the RAM read
+  // The register was loaded on the edge of this read and writes the RAMs and
+  // the flops only on the next edge, so it is newer than every queued line.
+  // Its line replaces the RAM read of its way and turns off the queue forward
+  // there, which keeps it off the late way select.
+  assign held_set = write_change.valid && write_change.set == read_set;
+  assign held_way = write_change.way[WAY_W-1:0];
+  assign held_access = held_set ? change_access_mask(write_change) : '0;
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      held_line[way] = held_set && change_writes_line(write_change) && held_way == WAY_W'(way);
+      queue_forward[way] = forward_hit[way] && !held_line[way];
+      base_locked[way] = held_line[way] ? write_change.locked : read_locked[way];
+      base_owner[way] = held_line[way] ? write_change.owner : read_owner[way];
+      base_tag[way] = held_line[way] ? tline_tag(write_change.tline, SET_W, CFG.banks) :
+          read_tag[way];
+      base_line[way] = held_line[way] ? write_change.data : read_line[way];
+      for (int slot = 0; slot < GX_ENTRIES_PER_TLINE; slot++) begin
+        base_line[way][slot].accessed = (held_access[slot] && held_way == WAY_W'(way)) ?
+            write_change.data[slot].accessed : read_line[way][slot].accessed;
+      end
+    end
+  end
+
   // Add the queued lines and the flop changes that the read missed
-  // The change of the previous cycle updated the flops on the edge of this
-  // read, which returned their old state. Its line is in the queue by now.
   always_comb begin
     meta_valid = read_valid;
     meta_dirty = read_dirty;
     meta_pinned = read_pinned;
-    meta_locked = read_locked;
-    meta_owner = read_owner;
-    meta_tag = read_tag;
+    meta_locked = base_locked;
+    meta_owner = base_owner;
+    meta_tag = base_tag;
     for (int way = 0; way < WAYS; way++) begin
-      if (forward_hit[way]) begin
+      if (queue_forward[way]) begin
         meta_locked[way] = queue_line[forward_index[way]].locked;
         meta_owner[way] = queue_line[forward_index[way]].owner;
         meta_tag[way] = tline_tag(queue_line[forward_index[way]].tline, SET_W, CFG.banks);
       end
     end
-    if (change_q.valid && change_q.set == read_set) begin
-      if (change_q.install) begin
-        meta_valid[change_q.way[WAY_W-1:0]]  = 1'b1;
-        meta_dirty[change_q.way[WAY_W-1:0]]  = change_q.dirty;
-        meta_pinned[change_q.way[WAY_W-1:0]] = change_q.pin;
+    if (held_set) begin
+      if (write_change.install) begin
+        meta_valid[held_way]  = 1'b1;
+        meta_dirty[held_way]  = write_change.dirty;
+        meta_pinned[held_way] = write_change.pin;
       end else begin
-        if (change_q.dirty) begin
-          meta_dirty[change_q.way[WAY_W-1:0]] = 1'b1;
+        if (write_change.dirty) begin
+          meta_dirty[held_way] = 1'b1;
         end
-        if (change_q.unpin) begin
-          meta_pinned[change_q.way[WAY_W-1:0]] = 1'b0;
+        if (write_change.unpin) begin
+          meta_pinned[held_way] = 1'b0;
         end
       end
     end
@@ -385,11 +418,11 @@ module gx_remap_lookup
     read_state.tag = meta_tag[read_sel_way];
     read_state.victim_found = (free_ways != '0) || (candidates != '0);
     read_state.set_locked = (meta_valid & meta_locked) == '1;
-    read_sel_line = read_line[read_sel_way];
-    if (forward_hit[read_sel_way]) begin
+    read_sel_line = base_line[read_sel_way];
+    if (queue_forward[read_sel_way]) begin
       read_sel_line = queue_line[forward_index[read_sel_way]].data;
       for (int slot = 0; slot < GX_ENTRIES_PER_TLINE; slot++) begin
-        read_sel_line[slot].accessed = read_line[read_sel_way][slot].accessed;
+        read_sel_line[slot].accessed = base_line[read_sel_way][slot].accessed;
       end
     end
     patch_state(read_tline, read_op.kind, change, read_state, read_sel_line, read_state_next,

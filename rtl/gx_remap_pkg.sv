@@ -173,6 +173,27 @@ package gx_remap_pkg;
     return kind inside {GX_ROP_INSTALL, GX_ROP_COMMIT, GX_ROP_ABORT, GX_ROP_FILL, GX_ROP_RELOCK};
   endfunction
 
+  // verilator lint_off UNUSEDSIGNAL
+  // These two read only a few fields of the change.
+
+  // Changes that write the tag and entry RAMs through the write queue
+  function automatic logic change_writes_line(gx_rchg_t change);
+    return change.valid && (change.install || change.lock || change.entry_write);
+  endfunction
+
+  // Access bits that a change writes in place
+  function automatic logic [GX_ENTRIES_PER_TLINE-1:0] change_access_mask(gx_rchg_t change);
+    logic [GX_ENTRIES_PER_TLINE-1:0] mask;
+    mask = '0;
+    if (change.valid && (change.install || change.access_clear)) begin
+      mask = '1;
+    end else if (change.valid && change.access_write) begin
+      mask[change.slot] = 1'b1;
+    end
+    return mask;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // Table line of a pool page
   function automatic logic [GX_TLINE_W-1:0] page_tline(logic [GX_POOL_PAGE_W-1:0] page);
     return GX_TLINE_W'(page >> GX_SLOT_IN_TLINE_W);

@@ -31,6 +31,9 @@ module gx_remap_store
     input gx_rchg_t change,
     // verilator lint_on UNUSEDSIGNAL
 
+    // Change that the RAMs, the queue and the flops take in this cycle
+    output gx_rchg_t write_change,
+
     // Lines waiting for the RAM port, oldest first
     output logic [QUEUE_DEPTH-1:0] queue_valid,
     output gx_line_write_t [QUEUE_DEPTH-1:0] queue_line,
@@ -55,8 +58,8 @@ module gx_remap_store
   } tag_entry_t;
 
   logic [SET_W-1:0] read_index;
-  logic [SET_W-1:0] change_index;
-  logic [WAY_W-1:0] change_way;
+  logic [SET_W-1:0] write_index;
+  logic [WAY_W-1:0] write_way;
   logic line_write;
   gx_line_write_t push_line;
   logic queue_pop;
@@ -68,6 +71,10 @@ module gx_remap_store
   logic [SLOTS-1:0] access_write_mask;
   logic [WAYS-2:0] touch_mask;
   logic [WAYS-2:0] touch_value;
+  logic [WAYS-1:0] valid_row;
+  logic [WAYS-1:0] dirty_row;
+  logic [WAYS-1:0] pinned_row;
+  logic [WAYS-2:0] plru_row;
 
   logic [WAYS-1:0] valid_bits[SETS];
   logic [WAYS-1:0] dirty_bits[SETS];
@@ -83,21 +90,36 @@ module gx_remap_store
     $error("gx_remap_store: ways must be a power of two from 2 to 8");
   end
 
-  assign read_index   = read_set[SET_W-1:0];
-  assign change_index = change.set[SET_W-1:0];
-  assign change_way   = change.way[WAY_W-1:0];
+  // Register the change before it reaches the RAMs, the queue and the flops
+  // The change settles late in the translation stage, and each of its bits
+  // drives the queue and the access bits of every way. A read of its set in
+  // the next cycle takes it from this register (see gx_remap_lookup).
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_change <= '0;
+    end else begin
+      write_change <= change;
+      if (invalidate) begin
+        write_change.valid <= 1'b0;
+      end
+    end
+  end
+
+  assign read_index  = read_set[SET_W-1:0];
+  assign write_index = write_change.set[SET_W-1:0];
+  assign write_way   = write_change.way[WAY_W-1:0];
 
   // Queue every line change but those of the access bits
-  assign line_write   = change.valid && (change.install || change.lock || change.entry_write);
+  assign line_write  = change_writes_line(write_change);
 
   always_comb begin
     push_line = '0;
-    push_line.set = change.set;
-    push_line.way = change.way;
-    push_line.tline = change.tline;
-    push_line.owner = change.owner;
-    push_line.locked = change.locked;
-    push_line.data = change.data;
+    push_line.set = write_change.set;
+    push_line.way = write_change.way;
+    push_line.tline = write_change.tline;
+    push_line.owner = write_change.owner;
+    push_line.locked = write_change.locked;
+    push_line.data = write_change.data;
   end
 
   gx_remap_write_queue #(
@@ -126,15 +148,11 @@ module gx_remap_store
   // the write can take all 16 bits from it.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      access_write_data[slot] = change.data[slot].accessed;
-    end
-    access_write_mask = '0;
-    if (change.valid && (change.install || change.access_clear)) begin
-      access_write_mask = '1;
-    end else if (change.valid && change.access_write) begin
-      access_write_mask[change.slot] = 1'b1;
+      access_write_data[slot] = write_change.data[slot].accessed;
     end
   end
+
+  assign access_write_mask = change_access_mask(write_change);
 
   // Path of the touched way through the replacement tree
   // A node bit of 1 marks its right half as the older one.
@@ -145,7 +163,7 @@ module gx_remap_store
     touch_value = '0;
     node = 1;
     for (int level = 0; level < WAY_W; level++) begin
-      go_right = change_way[WAY_W-1-level];
+      go_right = write_way[WAY_W-1-level];
       touch_mask[node-1] = 1'b1;
       touch_value[node-1] = !go_right;
       node = 2 * node + (go_right ? 1 : 0);
@@ -193,9 +211,9 @@ module gx_remap_store
 
     // Skip the read of access bits that are written in the same cycle
     // The two-port RAM must never read an address that it writes, so the
-    // bits of that way come from the change instead.
-    assign access_write = (change.valid && change_way == WAY_W'(way)) ? access_write_mask : '0;
-    assign access_meet  = read_enable && access_write != '0 && change_index == read_index;
+    // bits of that way come from the change register instead.
+    assign access_write = (write_way == WAY_W'(way)) ? access_write_mask : '0;
+    assign access_meet  = read_enable && access_write != '0 && write_index == read_index;
 
     // Keep each way's bits in flops, 4,096 of them in the large build, as a
     // 16-bit way would fill only a quarter of a 64-bit register file.
@@ -209,7 +227,7 @@ module gx_remap_store
         .read_address(read_index),
         .read_data(access_read),
         .write_enable(access_write),
-        .write_address(change_index),
+        .write_address(write_index),
         .write_data(access_write_data)
     );
 
@@ -257,21 +275,46 @@ module gx_remap_store
         pinned_bits[set] <= '0;
         plru_bits[set]   <= '0;
       end
-    end else if (change.valid) begin
-      if (change.install) begin
-        valid_bits[change_index][change_way]  <= 1'b1;
-        dirty_bits[change_index][change_way]  <= change.dirty;
-        pinned_bits[change_index][change_way] <= change.pin;
+    end else if (write_change.valid) begin
+      if (write_change.install) begin
+        valid_bits[write_index][write_way]  <= 1'b1;
+        dirty_bits[write_index][write_way]  <= write_change.dirty;
+        pinned_bits[write_index][write_way] <= write_change.pin;
       end else begin
-        if (change.dirty) begin
-          dirty_bits[change_index][change_way] <= 1'b1;
+        if (write_change.dirty) begin
+          dirty_bits[write_index][write_way] <= 1'b1;
         end
-        if (change.unpin) begin
-          pinned_bits[change_index][change_way] <= 1'b0;
+        if (write_change.unpin) begin
+          pinned_bits[write_index][write_way] <= 1'b0;
         end
       end
-      if (change.touch) begin
-        plru_bits[change_index] <= (plru_bits[change_index] & ~touch_mask) | touch_value;
+      if (write_change.touch) begin
+        plru_bits[write_index] <= (plru_bits[write_index] & ~touch_mask) | touch_value;
+      end
+    end
+  end
+
+  // Read the flop state of the set, with the write of the same cycle
+  always_comb begin
+    valid_row  = valid_bits[read_index];
+    dirty_row  = dirty_bits[read_index];
+    pinned_row = pinned_bits[read_index];
+    plru_row   = plru_bits[read_index];
+    if (write_change.valid && write_index == read_index) begin
+      if (write_change.install) begin
+        valid_row[write_way]  = 1'b1;
+        dirty_row[write_way]  = write_change.dirty;
+        pinned_row[write_way] = write_change.pin;
+      end else begin
+        if (write_change.dirty) begin
+          dirty_row[write_way] = 1'b1;
+        end
+        if (write_change.unpin) begin
+          pinned_row[write_way] = 1'b0;
+        end
+      end
+      if (write_change.touch) begin
+        plru_row = (plru_row & ~touch_mask) | touch_value;
       end
     end
   end
@@ -284,10 +327,10 @@ module gx_remap_store
       read_pinned <= '0;
       read_plru   <= '0;
     end else if (read_enable) begin
-      read_valid  <= valid_bits[read_index];
-      read_dirty  <= dirty_bits[read_index];
-      read_pinned <= pinned_bits[read_index];
-      read_plru   <= plru_bits[read_index];
+      read_valid  <= valid_row;
+      read_dirty  <= dirty_row;
+      read_pinned <= pinned_row;
+      read_plru   <= plru_row;
     end
   end
 
@@ -312,7 +355,9 @@ module gx_remap_store
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(read_enable));
 
   a_line_data_known :
-  assert property (@(posedge clk) disable iff (!rst_n) line_write |-> !$isunknown(change.data));
+  assert property (@(posedge clk) disable iff (!rst_n) line_write |-> !$isunknown(
+      write_change.data
+  ));
 `endif
 
 endmodule
