@@ -685,9 +685,11 @@ task automatic test_two_writes_one_way();
       slots[slot_list[index]].hold_commit = 0;
       send_mop(slot_list[index], GX_MOP_COMMIT, 0);
     end
+    // Keep the RAM port busy from two hosts, so that the first line is still
+    // queued when the second leaves the change register
     wait_cycles(trial);
-    for (int index = 0; index < 4; index++) begin
-      issue(host, 1'b0, page_list[(index+1)%page_list.size()], index);
+    for (int index = 0; index < 8; index++) begin
+      issue((host + index % 2) % HOSTS, 1'b0, page_list[(index+1)%page_list.size()], index % 4);
     end
     wait_idle("two writes of one way");
     send_percent = 85;

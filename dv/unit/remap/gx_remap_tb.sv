@@ -1604,6 +1604,9 @@ module gx_remap_tb #(
   int cover_queue_full;
   int cover_access_to_visit;
   int cover_two_writes_one_way;
+  int cover_held_line_to_read;
+  int cover_held_access_to_read;
+  int cover_held_access_to_address;
   int cover_clear_to_read;
   int cover_head_to_read;
   int cover_access_to_fill;
@@ -1628,6 +1631,8 @@ module gx_remap_tb #(
         last_fill_grant[set]   = -100;
         last_commit_grant[set] = -100;
       end
+      // Forget a spare grant made just before a reset, which clears the turn
+      spare_last = 1'b0;
     end else begin
       int occupancy;
       occupancy  = $countones(dut.queue_valid);
@@ -1698,6 +1703,16 @@ module gx_remap_tb #(
           && dut.u_lookup.address_valid
           && dut.u_lookup.address_op.kind == gx_remap_pkg::GX_ROP_FILL
           && dut.u_lookup.address_set == dut.u_xlate.change.set);
+
+      // Change register met by a read of its set
+      cover_held_line_to_read += int'(dut.u_lookup.read_stage_valid
+                                      && dut.u_lookup.held_line != '0);
+      cover_held_access_to_read += int'(dut.u_lookup.read_stage_valid
+                                        && dut.u_lookup.held_access != '0);
+      cover_held_access_to_address += int'(dut.u_lookup.address_valid
+          && gx_remap_pkg::change_access_mask(
+          dut.u_store.write_change
+      ) != '0 && dut.u_store.write_change.set == dut.u_lookup.address_set);
       cover_head_to_read += int'(dut.queue_valid[0] && !dut.u_lookup.address_valid
           && dut.u_lookup.read_stage_valid && dut.queue_line[0].set == dut.u_lookup.read_set);
       cover_access_to_visit += int'(dut.u_xlate.change.valid && dut.u_xlate.change.access_write
@@ -1754,6 +1769,14 @@ module gx_remap_tb #(
     $display("cover: %0d write bubbles, %0d cycles without room while hosts wait", bubble_count,
              cover_queue_full);
     $display("cover: %0d lookups met two queued writes of one way", cover_two_writes_one_way);
+    $display("cover: the change register met %0d reads of its line, %0d of its access bits",
+             cover_held_line_to_read, cover_held_access_to_read);
+    $display("cover: %0d access bit writes of the change register met a read of their set",
+             cover_held_access_to_address);
+    check(
+        cover_held_line_to_read > 0 && cover_held_access_to_read > 0
+          && cover_held_access_to_address > 0,
+        "change register forwarded to lookups in the read and address stages covered");
     check(cover_queue_to_read > 0 && cover_queue_to_select > 0 && cover_write_to_read > 0,
           "queued and same-cycle line writes forwarded to lookups covered");
     check(cover_fill_behind_fill > 0 && cover_commit_by_fill > 0,
