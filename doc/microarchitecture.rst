@@ -83,7 +83,7 @@ Hit path
    * - 5
      - RAM address registered, tag and entry RAM read of all ways
    * - 6
-     - Tag compare, forwarding from the write queue
+     - Tag compare, forwarding from the write queue and the change register
    * - 7
      - Way select, entry pick, MSHR and slot matches
    * - 8
@@ -285,6 +285,13 @@ in cycle 5 and compared in cycle 6. Forwarding, the entry pick and the MSHR and
 slot matches happen in cycle 7, and the translation stage in cycle 8 registers
 its outputs, so a sub-queue append is seen in cycle 9.
 
+The line change of the translation stage is registered too (the change
+register), and the write queue, the accessed bits and the valid, dirty, pin and
+replacement flops take it from that register in cycle 9. The change is selected
+by the stage's decision and settles late in cycle 8, while each of its bits
+drives the queue and the accessed bits of every way, so it is not used for
+those writes in the cycle in which it is formed.
+
 The tag and entry arrays of each way sit on single-port SRAM macros, which have
 no write mask, so the translation stage never writes part of a line. Every
 change that it makes to a line other than to its accessed bits (fill, install,
@@ -295,8 +302,8 @@ after one in which the arbiter granted nothing. A line can therefore wait in
 the queue while any number of operations pass it.
 
 The arbiter leaves a cycle empty for the queue (a write bubble) only when the
-queue holds a line that the RAMs do not write in that cycle and one of these
-holds:
+queue or the change register holds a line that the RAMs do not write in that
+cycle and one of these holds:
 
 - no host within its rate has a request, so the bubble takes a cycle that the
   upper tier does not want;
@@ -307,8 +314,8 @@ In any other cycle the arbiter grants as usual and the queued lines wait. The
 line that the RAMs write in a cycle no longer counts for that cycle, so each
 queued line costs at most one bubble. An operation that can write a line is
 granted only while the queue, less the line written in that cycle, has room for
-it and for every such operation ahead of it in the pipeline, so the translation
-stage never waits for the queue. While there is no room, a host whose next
+it, for the line in the change register and for every such operation ahead of
+it in the pipeline, so the translation stage never waits for the queue. While there is no room, a host whose next
 operation writes a line cannot be granted, and the bubbles that its waiting
 writer forces drain the queue. When the weighted round robin picks such a
 host, another host is granted in its place by a plain round robin within the
@@ -317,29 +324,37 @@ so the held host loses no part of its turn. The bubble is charged, in the
 bank's rate counters, to the host that the operation is charged to, when the
 operation is granted.
 
-An operation in cycle 6 compares its set with every line in the write queue
-and with the line that the translation stage writes in the same cycle, and in
-cycle 7 only with the translation stage's line of that cycle.
-The newest matching line replaces the way read from the RAM, so an operation
-always sees every change made before it reached the translation stage. Up to
-four changes to one way of one set can be queued at once, and forwarding takes
-the newest. The line taken in cycle 6 is carried to cycle 7 in the pipeline
+An operation in cycle 6 compares its set with every line in the write queue,
+with the change register and with the line that the translation stage writes
+in the same cycle, and in cycle 7 only with the translation stage's line of
+that cycle. The change register is newer than every queued line, and the
+translation stage's line is newer than both. The newest matching line replaces
+the way read from the RAM, so an operation always sees every change made
+before it reached the translation stage. Up to four changes to one way of one
+set can be queued at once, and forwarding takes the newest. The change
+register's line is put in place of the RAM read of its way before the queue is
+compared, and turns off the queue forward of that way, so the late way select
+of cycle 6 has no more inputs than before. The line taken in cycle 6 is carried to cycle 7 in the pipeline
 register, because the head that the RAM writes while the operation is in
 cycle 6 has left the queue by cycle 7, after the operation read the old line.
 
 The accessed bits of each way (256 by 16 in the large build) are kept in
 flops, because the PDK's register files are 46 and 64 bits wide, and the
 translation stage sets or clears a bit without writing the entry and without a
-bubble. It writes the whole accessed vector of the line that it changes. When
-the translation stage writes the accessed bits of a way and set that cycle 5
-reads, the read of that way is skipped and the 16 bits of the translation
-stage's new line are taken instead, because the forwards of cycles 6 and 7
-only see writes of their own cycle. The valid, dirty, pin and replacement bits
-are also kept in flops.
+bubble. It writes the whole accessed vector of the line that it changes,
+through the change register. When the change register writes the accessed bits
+of a way and set that cycle 5 reads, the read of that way is skipped and the
+16 bits of the register's line are taken instead. An operation in cycle 6 takes
+the accessed bits that the change register writes to its set from the
+register, because the register writes them only at the end of that cycle. The
+valid, dirty, pin and replacement bits are also kept in flops. Their read in
+cycle 5 includes the change register's write of the same cycle, and cycle 6
+adds the register's change in the same way as the accessed bits.
 
 Room is counted for every fill, relock, install, commit and abort from its
-grant until it leaves the translation stage, whether or not it writes, and a
-line written in the same cycle counts as gone. The victim of a fill or relock
+grant until it leaves the translation stage, whether or not it writes, then
+for its line while it is in the change register, and a line written in the
+same cycle counts as gone. The victim of a fill or relock
 is picked in cycle 6 with the tag compare, and a fill or relock waits while a
 fill or relock of its set is in cycle 5, 6 or 7.
 
