@@ -516,22 +516,24 @@ begin
   issue_read(m);
 end;
 
--- Replace each way by the newest queued line, the change register when asked,
--- and the translation stage's write of the same cycle
-procedure forward(var view: views_t; writes: writes_t; registered: boolean);
+-- Replace each way by the translation stage's write of the same cycle, and in
+-- tag compare first by the newest queued line and the change register
+procedure forward(var view: views_t; writes: writes_t; compare: boolean);
 begin
-  for i := 0 to QUEUE - 1 do
-    if i < queue_count then
-      view[queue[i].way].valid := true;
-      view[queue[i].way].word := queue[i].word;
+  if compare then
+    for i := 0 to QUEUE - 1 do
+      if i < queue_count then
+        view[queue[i].way].valid := true;
+        view[queue[i].way].word := queue[i].word;
+      end;
     end;
-  end;
-  if registered & pending.line then
-    view[pending.line_way].valid := true;
-    view[pending.line_way].word := pending.word;
-  end;
-  if registered & pending.access then
-    view[pending.access_way].access := pending.access_value;
+    if pending.line then
+      view[pending.line_way].valid := true;
+      view[pending.line_way].word := pending.word;
+    end;
+    if pending.access then
+      view[pending.access_way].access := pending.access_value;
+    end;
   end;
   if writes.line then
     view[writes.line_way].valid := true;
@@ -937,7 +939,7 @@ cover "commit forwarded to a younger lookup of its line"
 cover "queued line forwarded in tag compare"
   compare_stage.op.valid & queue_count > 0;
 
-cover "queued line forwarded in way select"
+cover "queue head written while an op is in way select"
   select_stage.op.valid & queue_count > 0 & !read_stage.valid;
 
 cover "fills of one set in adjacent cycles"
