@@ -12,13 +12,22 @@ data corruption or hang.
      - Kind
      - Reason
    * - Victim latency under an aggressor
-     - Thin margin, full-length run not repeated
-     - ``gx_top_isolation_large`` (20,000 cycles) passes. Every victim's mean
-       read latency is 9.1 to 14.9% above its run without the aggressor,
-       against at most 15%, and every victim gets 95.3 to 98.2% of its
-       demand. Three victims are within 0.7 points of the target, so a change
-       that moves the bank's grant order can tip the test. Per stage, with the
-       aggressor against without it: request to bank grant 15.6 to 24.4
+     - Failing test, full-length run not repeated
+     - ``gx_top_isolation_large`` (20,000 cycles) fails since the remap bank
+       registers its line change. Victims 1 and 5 see 15.7% and 17.3% more
+       mean read latency than without the aggressor, against at most 15%,
+       and the other five 9.7 to 14.2%. Every victim still gets 96.0 to 97.3%
+       of its demand. The likely cause is that a line in the change register
+       cannot be written in the cycle after the translation stage, as it could
+       when it entered the queue at once and the arbiter had left the cycle
+       before empty, so more of the aggressor's fills cost a write bubble. A
+       remedy to check in the pipeline model first is to write the register's
+       line to the RAMs directly when the queue is empty and the port is free.
+       Before the change register every victim's mean read latency was 9.1 to
+       14.9% above its run without the aggressor, and every victim got 95.3
+       to 98.2% of its demand, with three victims within 0.7 points of the
+       target. Per stage, before the change register, with the aggressor
+       against without it: request to bank grant 15.6 to 24.4
        against 7.3 to 9.9 cycles, bank grant to translated queue 5.0 in both,
        translated queue to AR 6.3 to 9.7 against 5.8 to 7.2, AR to R 83.6 to
        84.7 against 83.6 to 84.3, and R to response 4.7 to 4.8 against 4.9 to
@@ -82,25 +91,30 @@ data corruption or hang.
        to 72,000, and the router was killed when the machine ran out of
        memory, so that margin was taken back.
    * - Clock of the large build
-     - Limitation
-     - ``make synth`` meets the 2.5 ns clock at the slow corner with 58 ps to
-       spare by the synthesis estimate of the layout, where the build had
-       missed by 116 ps. The estimate's paths of the remap store alone still
-       miss by 157 ps, and that path is not fixed. It runs from the line
-       change (``change``) that the translation stage of the bank builds,
-       whose access bits and entry fields are selected by that stage's
-       decision, so it arrives at about 2,340 ps and then drives the write
-       queue and the access-bit RAM of every way, about 50 loads a bit. The
-       fix proposed is to register the change at the end of the translation
-       stage and extend the write queue's forwarding over that register. The
-       channel's write-data request to the host ports (86 ps and 56 ps short
-       before) and the write-back buffer's ``available`` (51 ps short) are no
-       longer among the latest paths of their units. Since then the remap
-       bank's write queue drains into free cycles and fills carry their
-       request; the bank alone (``make synth SYNTH_TOP=gx_remap_bank``) meets
-       the clock with 12 ps to spare by the estimate, and the large build has
-       not been synthesized with that change. The large build is not placed
-       or routed, and its hold is not timed.
+     - Missed target
+     - ``make synth`` misses the 2.5 ns clock at the slow corner by 78 ps by
+       the synthesis estimate of the layout (2,702,144 cells, 604,536
+       registers, 904 macros). This is the first run of the large build under
+       the virtual port clock of ``syn/gx_top.sdc`` and with the change
+       register of the remap bank. The run before both had 58 ps to spare,
+       and a run of the tree before the change register under the new
+       constraints was stopped before it finished, so the two are not
+       compared path for path. The latest path of the whole design runs in
+       bank 2 from the register of the migration operation in the bank queue
+       (``u_queue.mop_in``) to an MSHR payload (``u_mshr.payload[7]``). The
+       latest paths that the estimate lists by module are, with their slack:
+       the fault register of the epoch manager to the completion record of a
+       channel tracker (``cpl_info``), 20 ps; the way-select stage of the
+       remap lookup to the write-back buffer's ``available``, 26 ps; the read
+       stage of the remap lookup to ``select_line``, 44 ps; and, inside the
+       channel, the tracker's ``cpl_info`` to itself, 4 ps. The path from the
+       translation stage into the write queue and the access bits of the
+       remap store, which missed by 157 ps in the store's own estimate, is
+       gone, because the store now registers the line change first. The bank
+       alone (``make synth SYNTH_TOP=gx_remap_bank``) meets the clock with
+       116 ps to spare, where the same tree without the change register had
+       18 ps under the same constraints. The large build is not placed or
+       routed, and its hold is not timed.
    * - Per-tag host port in layout
      - Limitation
      - The layout build keeps the free-list host port, so the host port with
@@ -108,7 +122,7 @@ data corruption or hang.
        ``make synth``.
    * - Size of the large build
      - Observation
-     - 2.67 million cells, 0.60 million registers and 687,000 um2, of which
+     - 2.70 million cells, 0.60 million registers and 691,000 um2, of which
        317,000 um2 are 904 macros, by ``make synth``. By the rough count that
        synthesis prints while it runs, the reads of the per-host egress queues
        make almost half of the gates. The hot candidate tables and the
