@@ -298,8 +298,10 @@ change that it makes to a line other than to its accessed bits (fill, install,
 commit, abort, lock and relock) is formed as the whole new line and its tag,
 and enters a write queue of four lines per bank. The RAMs write the head of the
 queue in every cycle in which no operation reads them, that is, in the cycle
-after one in which the arbiter granted nothing. A line can therefore wait in
-the queue while any number of operations pass it.
+after one in which the arbiter granted nothing. When the queue is empty in
+such a cycle, the RAMs write the change register's line instead, and that line
+never enters the queue, so the register makes no line wait longer for the
+RAMs. A line can wait in the queue while any number of operations pass it.
 
 The arbiter leaves a cycle empty for the queue (a write bubble) only when the
 queue or the change register holds a line that the RAMs do not write in that

@@ -201,10 +201,11 @@ begin
   return n;
 end;
 
--- The RAM port writes the queue head in every cycle in which no op reads it
+-- The RAM port writes the queue head in every cycle in which no op reads it,
+-- or the change register's line when the queue is empty
 function head_written(): boolean;
 begin
-  return !read_stage.valid & queue_count > 0;
+  return !read_stage.valid & (queue_count > 0 | pending.line);
 end;
 
 -- Grant a line writer only while the queue, less the line written in this
@@ -212,7 +213,7 @@ end;
 -- writer ahead of it
 function room(): boolean;
 begin
-  return queue_count - (head_written() ? 1 : 0) + (pending.line ? 1 : 0) +
+  return queue_count + (pending.line ? 1 : 0) - (head_written() ? 1 : 0) +
          writers_in_flight() + 1 <= QUEUE;
 end;
 
@@ -575,6 +576,7 @@ var
   valid: array [way_t] of boolean;
   view: views_t;
   ram_write: boolean;
+  direct: boolean;
 begin
   -- Sample the flops and the port before the edge
   for w: way_t do
@@ -648,7 +650,10 @@ begin
 
   -- Write the queue head, queue the registered line, write the registered
   -- accessed bit and register the new change
-  if ram_write then
+  direct := ram_write & queue_count = 0;
+  if direct then
+    ram[pending.line_way] := pending.word;
+  elsif ram_write then
     ram[queue[0].way] := queue[0].word;
     for i := 0 to QUEUE - 2 do
       if i + 1 < queue_count then
@@ -658,7 +663,7 @@ begin
     queue_count := queue_count - 1;
     undefine queue[queue_count];
   end;
-  if pending.line then
+  if pending.line & !direct then
     if queue_count = QUEUE then
       error "write queue overflow";
     end;
