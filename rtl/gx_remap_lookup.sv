@@ -270,7 +270,7 @@ module gx_remap_lookup
         COUNT_W'(select_stage_valid && rop_writes_line(select_stage_op.kind)) +
         COUNT_W'(xlate_valid && rop_writes_line(xlate_op.kind));
     queued = COUNT_W'($countones(queue_valid));
-    queue_pop = queue_valid[0] && !address_valid;
+    queue_pop = (queue_valid[0] || change_writes_line(write_change)) && !address_valid;
     grant_hold.waiting = queued + COUNT_W'(change_writes_line(write_change)) > COUNT_W'(queue_pop);
     grant_hold.no_room = 32'(queued) - 32'(queue_pop) + 32'(writes_ahead) + 1 > QUEUE_DEPTH;
   end

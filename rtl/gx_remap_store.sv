@@ -61,6 +61,7 @@ module gx_remap_store
   logic [SET_W-1:0] write_index;
   logic [WAY_W-1:0] write_way;
   logic line_write;
+  logic direct_write;
   gx_line_write_t push_line;
   logic queue_pop;
   gx_line_write_t head;
@@ -127,7 +128,7 @@ module gx_remap_store
   ) u_write_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(line_write),
+      .push_valid(line_write && !direct_write),
       .push_line(push_line),
       .pop(queue_pop),
       .line_valid(queue_valid),
@@ -136,7 +137,10 @@ module gx_remap_store
 
   // Write the head of the queue in a cycle without a read
   assign queue_pop = queue_valid[0] && !read_enable;
-  assign head = queue_line[0];
+
+  // Write the change register's line at once when the queue is empty
+  assign direct_write = line_write && !queue_valid[0] && !read_enable;
+  assign head = queue_valid[0] ? queue_line[0] : push_line;
   assign head_index = head.set[SET_W-1:0];
   assign head_way = head.way[WAY_W-1:0];
   assign head_tag.tag = TAG_W'(tline_tag(head.tline, SET_W, CFG.banks));
@@ -182,7 +186,7 @@ module gx_remap_store
     logic [LINE_W-1:0] entry_read;
     logic [SLOTS-1:0] access_read;
 
-    assign line_enable  = read_enable || (queue_pop && head_way == WAY_W'(way));
+    assign line_enable  = read_enable || ((queue_pop || direct_write) && head_way == WAY_W'(way));
     assign line_address = read_enable ? read_index : head_index;
 
     gx_ram_1p #(
