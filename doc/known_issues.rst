@@ -13,22 +13,19 @@ data corruption or hang.
      - Reason
    * - Victim latency under an aggressor
      - Failing test, full-length run not repeated
-     - ``gx_top_isolation_large`` (20,000 cycles) fails since the remap bank
-       registers its line change. Victims 1 and 5 see 15.7% and 17.3% more
-       mean read latency than without the aggressor, against at most 15%,
-       and the other five 9.7 to 14.2%. Every victim still gets 96.0 to 97.3%
-       of its demand. The likely cause is that a line in the change register
-       cannot be written in the cycle after the translation stage, as it could
-       when it entered the queue at once and the arbiter had left the cycle
-       before empty, so more of the aggressor's fills cost a write bubble. A
-       remedy to check in the pipeline model first is to write the register's
-       line to the RAMs directly when the queue is empty and the port is free.
-       Before the change register every victim's mean read latency was 9.1 to
-       14.9% above its run without the aggressor, and every victim got 95.3
-       to 98.2% of its demand, with three victims within 0.7 points of the
-       target. Per stage, before the change register, with the aggressor
-       against without it: request to bank grant 15.6 to 24.4
-       against 7.3 to 9.9 cycles, bank grant to translated queue 5.0 in both,
+     - ``gx_top_isolation_large`` (20,000 cycles) fails on the merged design.
+       Victim 1 sees 15.3% more mean read latency than without the
+       aggressor, against at most 15%, and the other six 7.2 to 14.4%. Every
+       victim gets 95.7 to 97.3% of its demand. The tree before the change
+       register of the remap bank gives exactly these figures, and so does
+       the change register, because the RAMs write its line at once when the
+       write queue is empty. Without that rule the change register cost more
+       write bubbles and gave 15.7% and 17.3% for victims 1 and 5. The
+       figures of 9.1 to 14.9% and 95.3 to 98.2% were measured before the
+       latest merges, with three victims within 0.7 points of the target.
+       Per stage, from that run, with the aggressor against without it:
+       request to bank grant 15.6 to 24.4 against 7.3 to 9.9 cycles, bank
+       grant to translated queue 5.0 in both,
        translated queue to AR 6.3 to 9.7 against 5.8 to 7.2, AR to R 83.6 to
        84.7 against 83.6 to 84.3, and R to response 4.7 to 4.8 against 4.9 to
        5.0. The bank wait is still the largest term. It is now mostly victims
@@ -112,9 +109,14 @@ data corruption or hang.
        remap store, which missed by 157 ps in the store's own estimate, is
        gone, because the store now registers the line change first. The bank
        alone (``make synth SYNTH_TOP=gx_remap_bank``) meets the clock with
-       116 ps to spare, where the same tree without the change register had
-       18 ps under the same constraints. The large build is not placed or
-       routed, and its hold is not timed.
+       42 ps to spare, its latest path running from the read stage of the
+       lookup to ``select_line``. The same tree without the change register
+       had 18 ps under the same constraints, and with the change register but
+       before its line could be written to the RAMs at once, 116 ps. The
+       large build was synthesized at that last state, without the select
+       that the direct write adds in front of the RAMs' write data, and has
+       not been synthesized since. It is not placed or routed, and its hold
+       is not timed.
    * - Per-tag host port in layout
      - Limitation
      - The layout build keeps the free-list host port, so the host port with
