@@ -89,29 +89,39 @@ data corruption or hang.
        on the tree of the block at the other end of each port, which is not
        known.
    * - Clock of the large build
-     - Limitation
-     - ``make synth`` meets the 2.5 ns clock at the slow corner with 58 ps to
-       spare by the synthesis estimate of the layout, where the build had
-       missed by 116 ps. The estimate's paths of the remap store alone still
-       miss by 157 ps, and that path is not fixed. It runs from the line
-       change (``change``) that the translation stage of the bank builds,
-       whose access bits and entry fields are selected by that stage's
-       decision, so it arrives at about 2,340 ps and then drives the write
-       queue and the access-bit RAM of every way, about 50 loads a bit. The
-       fix proposed is to register the change at the end of the translation
-       stage and extend the write queue's forwarding over that register. The
-       channel's write-data request to the host ports (86 ps and 56 ps short
-       before) and the write-back buffer's ``available`` (51 ps short) are no
-       longer among the latest paths of their units. Since then the remap
-       bank's write queue drains into free cycles and fills carry their
-       request. With the sub-queues of 12 entries and the spare sub-queue
-       credit, the bank alone (``make synth SYNTH_TOP=gx_remap_bank``) meets
-       the clock with 5 ps to spare by the estimate (12 ps before), and the
-       channel alone (``SYNTH_TOP=gx_chan``) meets it with none to spare, its
-       latest path running from ``cpl_ready`` to the tracker's completion
-       record. The sub-queues are now 38% of the channel's gates by the rough
-       count of synthesis. The large build has not been synthesized with these
-       changes. It is not placed or routed, and its hold is not timed.
+     - Missed target
+     - ``make synth`` misses the 2.5 ns clock at the slow corner by 78 ps by
+       the synthesis estimate of the layout (2,702,144 cells, 604,536
+       registers, 904 macros). This is the first run of the large build under
+       the virtual port clock of ``syn/gx_top.sdc`` and with the change
+       register of the remap bank. The run before both had 58 ps to spare,
+       and a run of the tree before the change register under the new
+       constraints was stopped before it finished, so the two are not
+       compared path for path. The latest path of the whole design runs in
+       bank 2 from the register of the migration operation in the bank queue
+       (``u_queue.mop_in``) to an MSHR payload (``u_mshr.payload[7]``). The
+       latest paths that the estimate lists by module are, with their slack:
+       the fault register of the epoch manager to the completion record of a
+       channel tracker (``cpl_info``), 20 ps; the way-select stage of the
+       remap lookup to the write-back buffer's ``available``, 26 ps; the read
+       stage of the remap lookup to ``select_line``, 44 ps; and, inside the
+       channel, the tracker's ``cpl_info`` to itself, 4 ps. The path from the
+       translation stage into the write queue and the access bits of the
+       remap store, which missed by 157 ps in the store's own estimate, is
+       gone, because the store now registers the line change first. The bank
+       alone (``make synth SYNTH_TOP=gx_remap_bank``) meets the clock with
+       42 ps to spare, its latest path running from the read stage of the
+       lookup to ``select_line``. The same tree without the change register
+       had 18 ps under the same constraints, and with the change register but
+       before its line could be written to the RAMs at once, 116 ps. The
+       large build was synthesized at that last state, without the select
+       that the direct write adds in front of the RAMs' write data, and has
+       not been synthesized since. That run was also made before the spare
+       sub-queue credit, the sub-queues of 12 entries (about 38,000 more
+       register bits) and the walker's table reads by host were merged. With
+       those, the channel alone (``SYNTH_TOP=gx_chan``) meets the clock with
+       no time to spare. It is not placed or routed, and its hold is not
+       timed.
    * - Per-tag host port in layout
      - Limitation
      - The layout build keeps the free-list host port, so the host port with
@@ -119,9 +129,9 @@ data corruption or hang.
        ``make synth``.
    * - Size of the large build
      - Observation
-     - 2.67 million cells, 0.60 million registers and 687,000 um2, of which
-       317,000 um2 are 904 macros, by ``make synth`` before the sub-queues
-       grew from 8 to 12 entries, which adds about 38,000 register bits. By the rough count that
+     - 2.70 million cells, 0.60 million registers and 691,000 um2, of which
+       317,000 um2 are 904 macros, by ``make synth`` before the sub-queues grew
+       from 8 to 12 entries, which adds about 38,000 register bits. By the rough count that
        synthesis prints while it runs, the reads of the per-host egress queues
        make almost half of the gates. The hot candidate tables and the
        accessed-bit arrays in flops are the other large parts.
