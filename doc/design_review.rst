@@ -205,9 +205,10 @@ then their specification before the RTL was written (rows C1 to C12).
      - Copies are charged to the page's owner on both channels and table reads
        to the host that missed. A bubble is charged to the host whose operation
        causes it. The class keeps table reads in one queue per host and picks
-       among them by the two tiers.
-     - ``gx_top_isolation_large``, ``gx_top_table_backlog_*`` (the small build
-       fails, see the known issues)
+       among them by the two tiers, and the walker offers only the table reads
+       of hosts whose class queue has room, so a read refused at the class
+       does not hold back another host's.
+     - ``gx_top_isolation_large``, ``gx_top_table_backlog_*``, ``gx_remap_tb``
    * - 17
      - A host that ran alone at full rate drives its counter far negative and
        then waits about as long as it ran once other hosts arrive, longer than
