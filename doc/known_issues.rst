@@ -12,49 +12,29 @@ data corruption or hang.
      - Kind
      - Reason
    * - Victim latency under an aggressor
-     - Failing test
-     - ``gx_top_isolation_large`` (20,000 cycles) fails by 3.3 points. Every
-       victim's mean read latency is 6.6 to 18.3% above its run without the
-       aggressor, against at most 15%, and victim 7 is the one over. Every
-       victim gets 96.2 to 98.0% of its demand. Per stage, with the aggressor
-       against without it: request to bank grant 16.4 to 22.5 against 6.9 to
-       9.1 cycles, bank grant to translated queue 5.0 in both, translated
-       queue to AR 7.8 to 11.3 against 6.0 to 9.4, AR to R 84.1 to 84.8
-       against 84.1 to 84.4, and R to response 4.8 to 4.9 against 4.8 to 5.0.
-       The victims hit in every bank (5.0 cycles from grant to translated
-       queue), so the walker's table reads do not delay them directly. The
-       walker now offers the aggressor's table reads only while its class
-       queue has room, which changes the timing of the aggressor's misses.
-       Before that change victim 1 was 0.4 points over (6.4 to 15.4%). Now
-       victim 7, whose run without the aggressor is the fastest (107.3
-       cycles), is over. Which part of the aggressor's timing moves victim 7
-       was not examined. With the seed set to 12345 in place of the listed
-       one, the test passes at 6.8 to 13.7%, so the result depends on the
-       seed as much as on the design. The bank wait is still the largest term. It is
-       mostly victims queueing behind each other in the cycles left after the aggressor's grants
-       within its rate (its lookup and its fill with the request, two per
-       miss). The test passed at 9.1 to 14.9% before the spare sub-queue
-       credit and the sub-queues of 12 entries (*Translated sub-queues* in the
-       microarchitecture). Runs with the spare credit and sub-queues of 8 and
-       10 entries, not kept, gave 7.2 to 15.3% and 9.7 to 15.4%, so each of
-       these changes of timing moves one victim just over the target. With 12
-       entries requests leave the banks sooner and wait longer at the
-       channels, with and without the aggressor. The test stays in
-       ``dv/tests.list`` marked as a known issue. 
-       Measured before the spare credit, the sub-queues of 12 entries and the
-       walker change, over the 200,000
-       cycles after warm-up that the target names (``make perf``,
-       ``gx_top_isolation_full_large``) every victim's
-       mean read latency is 10.0 to 11.7% above the run without the
-       aggressor (106.5 to 107.6 cycles without it, 118.0 to 119.5 with it),
-       and every victim gets 96.6 to 97.2% of its demand (99.1 to 100.0%
-       without it). Per stage, with the aggressor against without it: request
-       to bank grant 15.9 to 17.5 against 6.9 to 7.8 cycles, bank grant to
-       translated queue 5.0 in both, translated queue to AR 7.7 to 8.1
-       against 5.5 to 6.1, AR to R 84.3 to 84.6 against 84.1 to 84.2, and R
-       to response 4.7 against 4.8. The aggressor is delivered 0.152 reads a
-       cycle. The run took 1,589 s on a loaded machine, and has not been repeated
-       on the current design.
+     - Missed target in the short test
+     - Over the 200,000 cycles after warm-up that the target names
+       (``make perf``, ``gx_top_isolation_full_large``) every victim's mean
+       read latency is 11.8 to 13.9% above its run without the aggressor
+       (106.4 to 107.6 cycles without it, 119.7 to 122.4 with it), and every
+       victim gets 96.4 to 97.1% of its demand (99.3 to 99.6% without it). The
+       aggressor is delivered 0.154 reads a cycle. Per stage, with the
+       aggressor against without it: request to bank grant 16.9 to 19.2
+       against 7.0 to 7.7 cycles, bank grant to translated queue 5.0 in both,
+       translated queue to AR 8.3 to 9.5 against 5.7 to 6.1, AR to R 84.4 to
+       84.7 against 83.9 to 84.2, and R to response 4.8 in both. The run took
+       1,226 s. The CI length of the test, ``gx_top_isolation_large`` (20,000
+       cycles), fails with its listed seed: victim 7 sees 126.9 cycles against
+       107.3 without the aggressor (18.3%), and the other victims 6.6 to
+       14.6%. With the seed set to 12345 it passes at 6.8 to 13.7%, so over
+       20,000 cycles one victim's mean moves by several points with the seed.
+       The bank wait is the largest term. It is mostly victims queueing behind
+       each other in the cycles left after the aggressor's grants within its
+       rate (its lookup and its fill with the request, two per miss). The
+       short test passed at 9.1 to 14.9% before the spare sub-queue credit,
+       the sub-queues of 12 entries and the walker's table reads by host, each
+       of which moved one victim just over the target (15.3%, 15.4% and
+       18.3%). It stays in ``dv/tests.list`` marked as a known issue.
    * - Zipf target at full size
      - Missed target
      - At full size, measured before the copies were moved onto pool
