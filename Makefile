@@ -307,19 +307,24 @@ formal-bank:
 # Yosys's ABC can hang with a long TMPDIR, so the proofs use /tmp. A task
 # passes only on its exit status and its PASS line both, so that a crash of
 # Yosys in the model build can never pass. Yosys crashes now and then in
-# opt_dff -sat, so a task whose model build died on a signal runs once more.
+# opt_dff -sat, so a task whose model build died on a signal runs again.
 FORMAL_SBY = TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/$* gx_$(word 1,$(subst -, ,$*)).sby \
   $(word 2,$(subst -, ,$*)) >$(FORMAL_DIR)/$*.log 2>&1
+# A crash of the model build is retried, up to FORMAL_ATTEMPTS runs in all.
+# One run in four crashed on the migration harness, so four runs leave
+# about one task in 250 to fail for the crash alone.
+FORMAL_ATTEMPTS ?= 4
 FORMAL_CRASH = '\] (base|prep|aig|smt2): finished \(returncode=-(6|11)\)'
 
 formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	@echo "== formal $*: started"
 	@ulimit -t $(FORMAL_CPU); cd formal; status=0; $(FORMAL_SBY) || status=$$?; \
-	  if [ $$status -ne 0 ] && grep -qE $(FORMAL_CRASH) $(FORMAL_DIR)/$*.log; then \
-	  echo "  Yosys crashed in the model build, running $* again"; \
-	  mv $(FORMAL_DIR)/$*.log $(FORMAL_DIR)/$*.crash.log; status=0; \
-	  $(FORMAL_SBY) || status=$$?; fi; times >$(FORMAL_DIR)/$*.cpu; \
+	  for attempt in $$(seq 2 $(FORMAL_ATTEMPTS)); do \
+	  [ $$status -ne 0 ] && grep -qE $(FORMAL_CRASH) $(FORMAL_DIR)/$*.log || break; \
+	  echo "  Yosys crashed in the model build, running $* again (attempt $$attempt)"; \
+	  mv $(FORMAL_DIR)/$*.log $(FORMAL_DIR)/$*.crash$$attempt.log; status=0; \
+	  $(FORMAL_SBY) || status=$$?; done; times >$(FORMAL_DIR)/$*.cpu; \
 	  [ $$status -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $(FORMAL_DIR)/$*.log || { \
 	  grep -E 'summary|DONE|ERROR|signal' $(FORMAL_DIR)/$*.log | tail -n 20; \
 	  echo "== formal $*: failed, log in $(FORMAL_DIR)/$*.log"; exit 1; }

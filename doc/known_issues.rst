@@ -150,24 +150,16 @@ data corruption or hang.
        ``make formal-bank`` runs the proof, and CI does not, because
        ``make formal`` already takes about the time CI gives it.
    * - Line and branch coverage
-     - Failing tests under coverage
+     - Failing test under coverage
      - ``make coverage`` meets its figures (98.7% of lines, 97.8% of
-       branches, 38 of 38 cover points), but two tests fail a check there
-       with their fixed seeds, because Verilator draws another random stream
-       than the simulator. Both run to their end, and CI passes them by
-       ``dv/coverage_known.tsv``. ``gx_remap_tb`` finds no miss outstanding
-       while the write-back buffer is full of held write-backs, and its other
-       823,800 checks pass. It passes on the simulator, and on Verilator with
-       seeds 1 to 5. ``gx_top_sketch_small`` leaves one candidate of 64 far
-       (page 9228 of host 0), like the double promotion that the policy engine
-       now blocks. That run was made before the fix, and
-       ``gx_top_sketch_small`` has not been run under coverage since.
-       ``gx_top_tiering_small``, already a known issue, also fails five
-       ``HOST_STATUS`` reads on Verilator with no ``pready`` in 64 cycles, a
-       failure not seen on the simulator, and still hits its cover points. The
-       50 tests of builds not listed in ``dv/coverage_builds.tsv`` are not run
-       under coverage in CI. The CI time that coverage adds is an estimate
-       from one run on the shared machine, not a CI run.
+       branches, 38 of 38 cover points), but ``gx_top_tiering_small`` fails
+       there: five reads of register ``0200`` see no ``pready`` in 64 cycles
+       and then ``pslverr``, on Verilator only. The RTL drives ``pready`` one
+       cycle after ``psel``, so the testbench's APB driver under Verilator's
+       scheduling is suspected, but this was not examined. The test runs to
+       its end and still hits its cover points, and CI passes it by
+       ``dv/coverage_known.tsv``. The 50 tests of builds not listed in
+       ``dv/coverage_builds.tsv`` are not run under coverage in CI.
    * - Reads past the end of an array
      - Elaboration warning
      - ``make elab`` passes, but warns that a read can pass the end of
