@@ -15,26 +15,26 @@ data corruption or hang.
      - Missed target in the short test
      - Over the 200,000 cycles after warm-up that the target names
        (``make perf``, ``gx_top_isolation_full_large``) every victim's mean
-       read latency is 11.8 to 13.9% above its run without the aggressor
-       (106.4 to 107.6 cycles without it, 119.7 to 122.4 with it), and every
-       victim gets 96.4 to 97.1% of its demand (99.3 to 99.6% without it). The
-       aggressor is delivered 0.154 reads a cycle. Per stage, with the
-       aggressor against without it: request to bank grant 16.9 to 19.2
-       against 7.0 to 7.7 cycles, bank grant to translated queue 5.0 in both,
-       translated queue to AR 8.3 to 9.5 against 5.7 to 6.1, AR to R 84.4 to
-       84.7 against 83.9 to 84.2, and R to response 4.8 in both. The run took
-       1,226 s. The CI length of the test, ``gx_top_isolation_large`` (20,000
-       cycles), fails with its listed seed: victim 7 sees 126.9 cycles against
-       107.3 without the aggressor (18.3%), and the other victims 6.6 to
-       14.6%. With the seed set to 12345 it passes at 6.8 to 13.7%, so over
-       20,000 cycles one victim's mean moves by several points with the seed.
-       The bank wait is the largest term. It is mostly victims queueing behind
-       each other in the cycles left after the aggressor's grants within its
-       rate (its lookup and its fill with the request, two per miss). The
-       short test passed at 9.1 to 14.9% before the spare sub-queue credit,
-       the sub-queues of 12 entries and the walker's table reads by host, each
-       of which moved one victim just over the target (15.3%, 15.4% and
-       18.3%). It stays in ``dv/tests.list`` marked as a known issue.
+       read latency is 10.7 to 11.6% above its run without the aggressor
+       (106.5 to 107.6 cycles without it, 118.0 to 119.5 with it), and every
+       victim gets 96.8 to 97.3% of its demand (99.1 to 100.0% without it).
+       The aggressor is delivered 0.155 reads a cycle. Per stage, with the
+       aggressor against without it: request to bank grant 15.3 to 17.1
+       against 6.9 to 7.8 cycles, bank grant to translated queue 5.0 in both,
+       translated queue to AR 8.1 to 8.6 against 5.5 to 6.1, AR to R 84.4 to
+       84.6 against 84.1 to 84.2, and R to response 4.7 to 4.8 against 4.8.
+       The CI length of the test, ``gx_top_isolation_large`` (20,000 cycles),
+       fails with its listed seed by a hair: victim 5 sees 121.4 cycles
+       against 105.6 without the aggressor (just over 15%), and the other
+       victims 8.7 to 14.9%, with 95.5 to 98.0% of their demand. Over 20,000
+       cycles one victim's mean moves by several points with the seed and
+       with small changes of timing: the same test gave 9.1 to 14.9% before
+       the spare sub-queue credit and 6.6 to 18.3% in a trial with sub-queues
+       of 12 entries, and passed with seed 12345 in that trial. The bank wait
+       is the largest term. It is mostly victims queueing behind each other in
+       the cycles left after the aggressor's grants within its rate (its
+       lookup and its fill with the request, two per miss). The test stays in
+       ``dv/tests.list`` marked as a known issue.
    * - Zipf target at full size
      - Missed target
      - At full size, measured before the copies were moved onto pool
@@ -69,39 +69,20 @@ data corruption or hang.
        on the tree of the block at the other end of each port, which is not
        known.
    * - Clock of the large build
-     - Missed target
-     - ``make synth`` misses the 2.5 ns clock at the slow corner by 78 ps by
-       the synthesis estimate of the layout (2,702,144 cells, 604,536
-       registers, 904 macros). This is the first run of the large build under
-       the virtual port clock of ``syn/gx_top.sdc`` and with the change
-       register of the remap bank. The run before both had 58 ps to spare,
-       and a run of the tree before the change register under the new
-       constraints was stopped before it finished, so the two are not
-       compared path for path. The latest path of the whole design runs in
-       bank 2 from the register of the migration operation in the bank queue
-       (``u_queue.mop_in``) to an MSHR payload (``u_mshr.payload[7]``). The
-       latest paths that the estimate lists by module are, with their slack:
-       the fault register of the epoch manager to the completion record of a
-       channel tracker (``cpl_info``), 20 ps; the way-select stage of the
-       remap lookup to the write-back buffer's ``available``, 26 ps; the read
-       stage of the remap lookup to ``select_line``, 44 ps; and, inside the
-       channel, the tracker's ``cpl_info`` to itself, 4 ps. The path from the
-       translation stage into the write queue and the access bits of the
-       remap store, which missed by 157 ps in the store's own estimate, is
-       gone, because the store now registers the line change first. The bank
-       alone (``make synth SYNTH_TOP=gx_remap_bank``) meets the clock with
-       42 ps to spare, its latest path running from the read stage of the
-       lookup to ``select_line``. The same tree without the change register
-       had 18 ps under the same constraints, and with the change register but
-       before its line could be written to the RAMs at once, 116 ps. The
-       large build was synthesized at that last state, without the select
-       that the direct write adds in front of the RAMs' write data, and has
-       not been synthesized since. That run was also made before the spare
-       sub-queue credit, the sub-queues of 12 entries (about 38,000 more
-       register bits) and the walker's table reads by host were merged. With
-       those, the channel alone (``SYNTH_TOP=gx_chan``) meets the clock with
-       no time to spare. It is not placed or routed, and its hold is not
-       timed.
+     - Limitation
+     - ``make synth`` meets the 2.5 ns clock at the slow corner with 48 ps to
+       spare by the synthesis estimate of the layout (2,819,157 cells, 633,989
+       registers, 904 macros, 706,631 um2). That run was made on the design
+       just before the translated sub-queues went back from 12 entries to 8,
+       so it carries about 38,000 register bits that this version does not
+       have, and the version itself has not been synthesized. The latest path
+       runs from the count of a host's ingress queue to the page stage of its
+       decoder. A run of an earlier state, before the remap store could write
+       a registered line change to its RAMs at once and before the walker
+       offered table reads by host, missed by 78 ps on a path from the
+       migration operation register of a bank queue into an MSHR payload, so
+       the estimate moves by more than 100 ps between close versions. The
+       large build is not placed or routed, and its hold is not timed.
    * - Per-tag host port in layout
      - Limitation
      - The layout build keeps the free-list host port, so the host port with
@@ -109,12 +90,12 @@ data corruption or hang.
        ``make synth``.
    * - Size of the large build
      - Observation
-     - 2.70 million cells, 0.60 million registers and 691,000 um2, of which
-       317,000 um2 are 904 macros, by ``make synth`` before the sub-queues grew
-       from 8 to 12 entries, which adds about 38,000 register bits. By the rough count that
-       synthesis prints while it runs, the reads of the per-host egress queues
-       make almost half of the gates. The hot candidate tables and the
-       accessed-bit arrays in flops are the other large parts.
+     - 2.82 million cells, 0.63 million registers and 707,000 um2, of which
+       317,000 um2 are 904 macros, by ``make synth`` with sub-queues of 12
+       entries. By the rough count that synthesis prints while it runs, the
+       reads of the per-host egress queues make almost half of the gates. The
+       hot candidate tables and the accessed-bit arrays in flops are the other
+       large parts.
    * - Gaps of the formal proofs
      - Limitation
      - The read after a commit (migration engine) is proved only to depth 24,
@@ -196,20 +177,25 @@ data corruption or hang.
        trip cut to 8 cycles, and require AR and AW valid in at least 95% of
        the cycles with every host backlogged. The large build passes with
        99.9 to 100.0% in each direction and a longest gap of 134 cycles
-       against T(h) of 165. The small build gives 82.7% in each direction,
-       with a longest gap of 14 cycles against 42, and each of its two hosts
-       sends 0.83 requests per cycle. A host's stream stays on one page, so it
-       passes one bank at a time. The 12 sub-queue credits of that host and
-       bank (*Translated sub-queues* in the microarchitecture) still hold
-       host 0 back in 578 of the 15,000 cycles. The larger loss is that the
-       two streams pass the same bank in 42% of the cycles, and the bank
-       grants one request per cycle between them. Host 0 waited in 3,169 bank
-       cycles while host 1 was granted there. Its bank queue of 8 then fills,
-       and the decoder holds its next requests, which go to other banks, in
-       2,587 cycles. A trial with 16 credits gave 86.4%.
+       against T(h) of 165. The small build gives 68.0% in each direction.
+       A host's stream stays on one page, so it passes one bank at a time, and
+       the 8 sub-queue credits of that host and bank cover about two thirds of
+       the credit loop of an alternating stream (*Translated sub-queues* in the
+       microarchitecture). With 12 credits, a trial not kept, the test gave
+       82.7%. The loss left then was that the two streams pass the same bank
+       in 42% of the cycles, where the bank grants one request per cycle
+       between them, so the bank queue of the waiting host fills and the
+       decoder holds its next requests, which go to other banks.
        ``gx_top_alone_then_all_small`` stays in ``dv/tests.list`` marked as a
        known issue.
-       stays in ``dv/tests.list`` marked as a known issue.
+   * - Sub-queues of 12 entries
+     - Not understood, design kept at 8
+     - With ``xq_depth`` at 12 in the large build, ``gx_top_slots16_large``
+       started none of its eight automatic promotions within 8,192 cycles,
+       where it starts all eight after about 1,140 cycles at 8, and the
+       promotion register still read 7 after 100,000 cycles. The small build
+       at 12 passed the same phase. The cause was not found, so the large and
+       small builds keep 8 entries.
    * - Copy rate against the class share
      - Missed target, failing test
      - By *Migration* a far channel copies min(s / 4096, T / R) lines per

@@ -233,9 +233,11 @@ admission to the sub-queue append, 1 to the issue stage, 1 to issue, and 2
 for the release to reach the bank's count. A write holds a second credit for
 the 6 cycles to the return at translation, so it costs 15 credit cycles. A
 stream that alternates reads and writes therefore needs 12 credits to admit
-one operation per cycle, and ``xq_depth`` is 12 in the large and small builds.
-The layout and proof builds keep depths of 4 and 2, which limit such a stream
-to about a third and a sixth of that rate.
+one operation per cycle. The large and small builds keep ``xq_depth`` at 8,
+which limits such a stream to about two thirds of that rate, and the layout
+and proof builds keep 4 and 2. A depth of 12 in the large and small builds was
+tried and taken back, because with it ``gx_top_slots16_large`` started none of
+its eight automatic promotions (see the known issues).
 
 Migration protocol
 ------------------

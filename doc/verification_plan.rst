@@ -1245,19 +1245,17 @@ self-tests also pass on Verilator, on both builds.
      - pass
      - pass
      - The phases of exact counts pass on both builds with no sample dropped.
-       The small build also passes with seeds 101 and 303. The large build
-       promoted all 64 candidates in its last run, but the race of *A
-       promoted page promoted again* in the known issues is not fixed, and
-       the test stays marked as a known issue.
+       The small build also passes with seeds 101 and 303, the large build
+       with seeds 11 and 29
    * - ``isolation``
-     - pass
+     - fail
      - not run
-     - Victims' mean read latency rises 9.1 to 14.9% over the 20,000 cycles
-       of the test (target 15%) and every victim gets 95.3% of its demand or
-       more. Over the 200,000 cycles of ``make perf``
-       (``gx_top_isolation_full_large``) it rises 10.0 to 11.7%, every victim
-       gets 96.6 to 97.2% of its demand, and the bank wait is 15.9 to 17.5
-       cycles against 6.9 to 7.8 without the aggressor.
+     - Victims' mean read latency rises 8.7% to just over 15% over the
+       20,000 cycles of the test (target 15%, victim 5 over) and every victim
+       gets 95.5% of its demand or more. Over the 200,000 cycles of
+       ``make perf`` (``gx_top_isolation_full_large``) it rises 10.7 to
+       11.6%, every victim gets 96.8 to 97.3% of its demand, and the bank
+       wait is 15.3 to 17.1 cycles against 6.9 to 7.8 without the aggressor
    * - ``throughput``
      - pass
      - not run
@@ -1272,39 +1270,19 @@ self-tests also pass on Verilator, on both builds.
      - pass
      - At share 128 each far channel carried 187 and 188 copy reads in 6,003
        cycles, which the share allows
-   * - ``tags``
-     - fail
-     - fail
-     - 16 tags reused in the cycle of their response, all accepted. At most
-       145 requests outstanding with reads only, 80 with writes only, 188 with
-       one write in four and 189 with response credits withheld, against 256
-       (large build; the small build has not been run in this form)
-   * - ``weights``
-     - fail
-     - fail
-     - Large: reads get their weight shares to within 0.1% on a busy
-       channel, writes are within tolerance but AW is valid in only 90.9% of
-       cycles. Small: 25.0% and 75.0% for weights 1 and 3 in both
-       directions at a memory that accepts 26% of cycles, AR valid in every
-       cycle and AW in 82.1%
+   * - ``tags``, ``weights``, ``table_backlog``
+     - pass
+     - pass
+     - Every host reaches 256 outstanding tags with any mix. The weight-8
+       hosts get their share of writes to within the tolerance of 50 grants
    * - ``alone_then_all``
-     - fail
-     - fail
-     - The channel's AR and AW are valid in only 50.2 to 50.3% of the cycles
-       with every host backlogged, where the test needs 95%. Longest gap 168
-       cycles against T(h) of 165 on the large build
-   * - ``table_backlog``
      - pass
      - fail
-     - Longest victim miss 217 cycles against 294 on the large build, 258 to
-       280 against 228 on the small one
+     - 68.0% of cycles with AR and AW valid on the small build, against 95%
    * - ``slots16``
      - fail
      - fail
-     - 16 pages copying at once on the large build, 8 on the small one. A
-       page every 546 to 568 cycles on each far channel at both shares on
-       the large build, against 512 and 128, and every 1,104 cycles on the
-       small one
+     - Copy rate against the class share, see the known issues
    * - ``hot_lines``
      - pass
      - pass
@@ -1320,12 +1298,10 @@ self-tests also pass on Verilator, on both builds.
        table line is read 6 to 26 times a run, the other hosts' lines 1 to 6
        times. No failure of the design was found
 
-Since the class share checker and the tag reuse of the host agent were added,
-``regs``, ``main``, ``random``, ``errors`` and ``corners`` on the large build,
-``main`` on the small build and the loopback self-test on the large build have
-been run again, and pass. The other tests have not been run with them.
-Since the reference model raises only the smallest sketch counters,
-``tiering`` has been run again on both builds and passes.
+The pass and fail entries of the table are those of ``make test`` run by
+``bash .ci/run`` on this version. The figures in the last column come from the
+runs of each test where it was last changed, except where the table says
+otherwise.
 
 The Zipf target was also measured at full size with ``make perf``, with
 65,536 pages and a cap of 32,768 for each host, sampling one far access in
