@@ -112,13 +112,11 @@ data corruption or hang.
        the word-level pass was run ahead of it, and a return of that crash
        fails ``make formal``. ``formal/README.rst`` has the details.
    * - Run time of ``make formal`` in CI
-     - Not measured in CI
-     - The set needs about 1,800 s of processor time. Run with four jobs on a
-       machine with a load of about 33 on 8 cores, it took 51 minutes, with
-       two proofs stopped by the wall-clock backstop of the time (now
-       3,600 s). With four jobs at two thirds of a core each, as CI's own load
-       gives, it would take about 13 minutes, and at the 3.5-fold slowdown of
-       the CI run in which ``wdrr-share512`` timed out, about 30 minutes.
+     - Observation
+     - The set needs about 1,800 s of processor time. In the CI run of this
+       version it ran beside ``make test``, ``make mutants`` and
+       ``make coverage`` and passed about 25 minutes after its start, and the
+       whole of ``bash .ci/run`` took 30 minutes. Under a load of about 33 on 8 cores it took 51 minutes.
        ``formal/README.rst`` has the figures of each task.
    * - Grant bound of the bank arbiters
      - Limitation, not in CI
@@ -132,7 +130,7 @@ data corruption or hang.
        ``make formal`` already takes about the time CI gives it.
    * - Line and branch coverage
      - Failing test under coverage
-     - ``make coverage`` meets its figures (98.7% of lines, 97.8% of
+     - ``make coverage`` meets its figures (98.8% of lines, 97.8% of
        branches, 38 of 38 cover points), but ``gx_top_tiering_small`` fails
        there: five reads of register ``0200`` see no ``pready`` in 64 cycles
        and then ``pslverr``, on Verilator only. The RTL drives ``pready`` one

@@ -966,19 +966,20 @@ and the wall and CPU seconds of every build and test to
    * - Figure
      - Measured
    * - Lines of ``rtl/*.sv``
-     - 98.7% (1,241 of 1,257)
+     - 98.8% (1,266 of 1,282)
    * - Branches of ``rtl/*.sv``
-     - 97.8% (1,477 of 1,510)
+     - 97.8% (1,520 of 1,554)
    * - Cover points hit
      - 38 of 38
    * - Tests run, on 8 instrumented builds
-     - 31 of 81. Six are known issues of ``dv/tests.list``, and two more
-       fail a check on Verilator only (see *Line and branch coverage* in
+     - 32 of 83. ``gx_top_slots16_large`` and ``gx_top_slots16_small`` are
+       known issues of ``dv/tests.list``, and ``gx_top_tiering_small`` fails a
+       check on Verilator only (see *Line and branch coverage* in
        ``doc/known_issues.rst``)
    * - CPU seconds (verilate, compile, run)
-     - 3,054 (162, 1,651, 1,241)
-   * - Wall time on the shared 8-core machine, ``JOBS=3``
-     - 39 minutes (48 minutes with ``JOBS=6`` under a heavier load)
+     - 2,725 (167, 1,506, 1,051)
+   * - Wall time in ``bash .ci/run``, ``JOBS=4`` beside the other steps
+     - 1,709 s
 
 Coverage in CI
 ~~~~~~~~~~~~~~
@@ -988,14 +989,10 @@ on half the cores, beside ``make test``, ``make mutants`` and ``make formal``,
 and waits for it at the end. CI fails when a figure is below its target, a
 cover point is missed, a test fails or stops early, a report is missing or a
 line cannot be parsed. CI passes ``dv/coverage_known.tsv``, which holds only
-the two tests that fail a check on Verilator's random stream, and no cover
-point.
+the test that fails a check on Verilator alone, and no cover point.
 
-The run needs about 3,100 CPU seconds, so it should add about 7 minutes to CI
-on 8 cores that make test and make mutants keep busy. Its longest chain, the
-build of the large top followed by ``gx_top_slots16_large``, took 12 to 13 CPU
-minutes, which at half the cores ends within the 20 to 30 minutes of the other
-steps. This is an estimate from the measured CPU times, not from a CI run. The
+In the CI run of this version the coverage step took 1,709 s beside the other
+steps, and the whole of ``bash .ci/run`` took 30 minutes on 8 cores. The
 small top alone reaches 97.2% of lines and 95.4% of branches.
 
 Mutants
