@@ -1,0 +1,164 @@
+Implementation
+==============
+
+The large build is synthesized and timed whole, and the layout build, which
+keeps every unit and pipeline of the large build at small sizes, is placed and
+routed and checked as a netlist. The make targets and the tools behind them
+are listed in ``tools/README.rst``.
+
+Layout
+------
+
+The large build has 2.5 million cells after synthesis, too many for the
+layout flow, so ``make pnr`` lays out the layout build (``gx_top_layout``,
+``GX_CFG_LAYOUT``) instead. It keeps every unit and pipeline of the large
+build, with two hosts, one near and one far channel, four remap banks of four
+ways and small queue depths, and its remap entries and data buffers sit on the
+same kinds of RAM macro. ``make pnr`` synthesizes ``syn/gx_top_layout.f`` under
+``syn/gx_top.sdc``, then runs the stock OpenROAD-flow-scripts flow on ASAP7
+with the router, the settings of ``syn/config.mk`` and the same constraints, at
+the WC (slow) and BC (fast) corners. You run it outside CI with
+``make pnr JOBS=4``.
+
+The run ends with ``syn/check_layout.py``, which reads the flow's reports and
+fails on negative setup or hold slack at either corner, an unrouted net, a DRC
+violation left by the router, a port without a minimum or a maximum delay in
+the routed constraints, a port delay that does not count from the reference
+register, a timing exception left in them, or a missing report, result or
+unparsed line. ``make pnr-check`` runs it again on the last run.
+
+The table gives the two runs of ``make pnr``. The first ran on an earlier RTL
+with the ports timed against a virtual clock, the second on a later RTL with
+the constraints described below. The last changes to the walker, the
+translated sub-queues, the remap store and the policy engine came after the
+second run and have not been laid out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Figure
+     - First run (earlier RTL)
+     - Second run (later RTL)
+   * - Cells after synthesis
+     - 412,244 (120,705 registers) and 474 RAM macros, 92,092 um2
+     - 439,462 (124,173 registers) and 474 RAM macros, 95,126 um2
+   * - Cells after layout
+     - 521,203, with 75,572 repair buffers and 6,915 clock buffers, and
+       the 474 macros
+     - 515,076, with 41,877 repair buffers, 26,933 repair inverters and
+       5,252 clock buffers, and the 474 macros
+   * - Core
+     - 465 um by 465 um die, 50% of the core used (106,292 um2)
+     - 472 um by 472 um die, 49% of the core used (106,333 um2)
+   * - Worst setup slack
+     - 307.3 ps at WC, 1,001.0 ps at BC
+     - 377.5 ps at WC, 1,291.8 ps at BC
+   * - Worst hold slack
+     - 36.8 ps at WC, -14.0 ps at BC (89 endpoints), missed
+     - 27.7 ps at WC, 9.0 ps at BC, met
+   * - Routing
+     - all 538,095 nets routed, no DRC violation
+     - all 532,434 nets routed, no DRC violation
+   * - Run time on four cores
+     - 77 minutes (synthesis 4, layout flow 73, of which routing 42)
+     - 67 minutes (synthesis 5, layout flow 62, of which routing 14),
+       peak 7.1 GB
+
+Every input has a minimum delay of 50 ps and a maximum of 500 ps, and every
+output a minimum of -20 ps and a maximum of 500 ps. The registers outside the
+ports sit behind a clock tree like the block's own, so the delays count from
+the arrival of ``clk`` at one register of the block
+(``u_top.u_csr.init_start``), given as ``-reference_pin`` in
+``syn/gx_top.sdc``. The timer propagates that arrival at each corner, so
+hold at BC is checked against the BC tree and setup at WC against the WC tree.
+The first run used a virtual clock instead, whose source latency the router
+kept at the arrival of the tree. That latency is one range for both corners
+(275 ps to 576 ps there), so output hold at BC was checked against the WC
+arrival while the data left at the BC arrival of about 245 ps, and every
+output path was padded with some 200 ps of hold buffers.
+
+The flow repairs hold after the clock tree and after global routing, on
+estimated wires. In the second run these repairs found 36 and 214 endpoints
+short and inserted 202 and 6,298 hold buffers. After detailed routing, the
+router checks hold again on extracted wires and repairs in at most two rounds
+that aim for 5 ps of slack (``tools/README.rst``, *Place and route*). That
+step touches only the endpoints that extraction finds short. In the second run
+it found 8.8 ps of hold slack and changed nothing. A margin on every endpoint
+instead (50 ps, tried on the first run) had added about 100,000 buffers and
+exhausted the machine's memory in routing.
+
+Synthesis and the layout steps up to placement leave the reset pins untimed,
+because the reset net has no buffer tree before placement. The flow adds that
+exception after reading the constraints (``syn/reset_untimed.tcl``) and takes
+it back before the clock tree is built (``syn/reset_timed.tcl``), so recovery
+and removal are repaired from then on and reported at both corners.
+
+The routed netlist, its constraints and its DEF are left in
+``build/pnr/final/`` (``gx_top_layout.v``, ``.sdc`` and ``.def``), and the
+per-corner figures in ``build/pnr/reports/asap7/gx_top_layout/base/6_layout.rpt``.
+``make equiv-routed`` proves the routed netlist equal to the RTL, and it
+passed on both runs (709 s on the second). The flow's KLayout DRC and LVS
+steps were not run on the GDS.
+
+
+Release history
+---------------
+
+Release 1.0
+~~~~~~~~~~~
+
+Version 1.0 (tag ``v1.0``) contains every feature of the README in the large and
+small builds, and the reduced layout build. For this version ``bash .ci/run``
+ran lint, elaboration, ``make test`` (83 tests, five of them listed known
+issues), ``make mutants`` and ``make mutant-proofs`` (40 rows), ``make formal``
+(22 tasks) and ``make coverage``, and passed. Outside CI, ``make perf`` ran
+the full-length isolation test on this version, and ``make synth`` ran on the
+version just before the sub-queues went back to 8 entries. ``make pnr``,
+``make equiv-routed``, ``make gate-sim`` and ``make gate-reset`` ran on an
+earlier RTL, before the last changes to the walker, the sub-queue credits,
+the remap store and the policy engine, and passed there. The targets that are
+missed, the victim latency of the 20,000-cycle isolation test, the Zipf target
+at full size, the copy rate at a share of 2,048 and the grant gap of the small
+build, are listed with their best figures in ``doc/known_issues.rst``, which
+holds no known data corruption or hang of this version.
+
+
+Proofs and gate-level checks of release 1.0
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The formal proofs (``make formal``) prove at the proof size that no frame is
+reused while a request translated to it is in flight (epoch manager and free
+stacks, unbounded), that a backlogged host is granted within the stated bound
+(channel WDRR, rate tiers and share limiter, unbounded, for two hosts, weights
+below 4 and small burst and window settings at three shares, and, with
+``make formal-bank``, the bank arbiter, unbounded, for two hosts with weights,
+burst and window below 3), that a host
+port, in both its free-list and its per-tag version, sends no wrong or extra
+response (unbounded, four tags) and answers every
+request with its tag within 15 cycles (unbounded, two tags, when the bank side,
+the memory and the host each wait at most 2 cycles), and, bounded, that reads
+after a commit return the last write (migration engine, depth 24).
+``formal/README.rst`` lists what each proof covers and assumes.
+
+The protocol models (``make model``) check the migration protocol and the remap
+bank pipeline at small sizes, and ``model/README.rst`` gives their state counts
+and what they leave out. The 40 deliberate test bugs of ``make mutants`` are
+drawn over every unit and explained in ``dv/mutants/README.rst``. CI runs every
+row, and every one is killed by its test or proved equivalent
+(``make mutant-proofs``), except two waived rows listed in
+``dv/mutants/waivers.tsv``.
+
+The layout build (``gx_top_layout``), which is taken through layout, is also
+checked as a netlist, outside CI. ``make gate-sim`` runs the ``main`` test on
+the synthesized netlist with the kit's cell models, and it passes with the same
+output as on the RTL, cycle for cycle. ``make gate-reset`` starts the netlist
+with every register unknown, and every control output is known from the first
+cycle after reset. ``make equiv-synth`` proves the synthesized netlist equal
+to the RTL with the equivalence checker, and ``make equiv-routed`` does the
+same for the routed netlist of ``make pnr``. Both proofs passed on the earlier
+RTL, and each needs 10 to 13 GB of memory. On the later RTL of the second layout the netlist
+tests and the routed proof pass, and the proof of the synthesized netlist has
+not been run. ``doc/verification_plan.rst``
+(*Gate-level checks*) gives the results, and ``tools/README.rst`` the tools.
+
