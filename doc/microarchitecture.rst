@@ -848,3 +848,266 @@ frame per migration slot, because a return cannot be refused. List lines in
 near memory pass a write buffer of four lines, which serves reads of lines
 whose write is still in flight and keeps one write of a line in flight at a
 time.
+
+Configuration
+-------------
+
+Every build is made from one value of the configuration struct ``gx_cfg_t``
+in ``rtl/gx_pkg.sv``. ``gx_top`` instantiates ``gx_cfg_check``, which stops
+elaboration with a message for any field outside the range given below, in
+the simulator, in Verilator and in slang alike. Verilator reports the stop as
+the warning ``USERFATAL``, so it stops there only without ``-Wno-fatal``.
+
+A range comes from the width that carries the field, or from the structure
+that uses it. Where no width limits a field, the range ends at the largest
+value that a build or the test configuration below has simulated, and the
+table says so. A field whose range holds a value that is not a power of two
+was simulated at such a value.
+
+.. list-table:: Configuration fields
+   :header-rows: 1
+   :widths: 16 24 14 7 7 7 25
+
+   * - Field
+     - Meaning
+     - Range
+     - Large
+     - Small
+     - Layout
+     - Limited by
+   * - ``hosts``
+     - Host ports
+     - 2 to 8
+     - 8
+     - 2
+     - 2
+     - The host field of a translated request is 3 bits. One host was never built.
+   * - ``near_chans``
+     - Near memory channels
+     - 1 or 2
+     - 2
+     - 1
+     - 1
+     - Frames interleave over one or two channels of a tier.
+   * - ``far_chans``
+     - Far memory channels
+     - 1 or 2
+     - 2
+     - 1
+     - 1
+     - As ``near_chans``.
+   * - ``banks``
+     - Remap banks
+     - 1 or 4
+     - 4
+     - 4
+     - 4
+     - The bank hash folds three 2-bit fields of the table line.
+   * - ``sets``
+     - Remap cache sets per bank
+     - Power of two, 2 to 256
+     - 256
+     - 64
+     - 16
+     - The set index is taken from the low bits of the table line.
+   * - ``ways``
+     - Remap cache ways
+     - Power of two, 2 to 8
+     - 8
+     - 8
+     - 4
+     - The way select of the remap store.
+   * - ``mshrs``
+     - MSHRs per bank
+     - 2 to 32
+     - 32
+     - 32
+     - 4
+     - The MSHR index is 5 bits.
+   * - ``writebacks``
+     - Write-back buffer entries per bank
+     - 2 to 8
+     - 8
+     - 8
+     - 2
+     - The write-back buffer's own limit.
+   * - ``slots``
+     - Migration slots, the copies in flight
+     - 2 to 16
+     - 16
+     - 16
+     - 4
+     - The slot field is 4 bits.
+   * - ``trackers``
+     - Trackers per channel
+     - 8 to 256
+     - 256
+     - 256
+     - 32
+     - The tracker index is the AXI ID of 8 bits.
+   * - ``table_trackers``
+     - Trackers of a channel kept for table traffic
+     - 2 to 16
+     - 16
+     - 16
+     - 4
+     - No width limits it, and larger values were not simulated. ``table_trackers`` and ``copy_trackers`` must leave at least two trackers to the hosts.
+   * - ``copy_trackers``
+     - Trackers of a channel kept for copies
+     - 2 to 16
+     - 16
+     - 16
+     - 4
+     - As ``table_trackers``.
+   * - ``extents``
+     - Address extents per host
+     - 1 to 8
+     - 8
+     - 8
+     - 2
+     - The register map has room for eight.
+   * - ``candidates``
+     - Hot candidates per far channel
+     - Power of two, 2 to 64
+     - 64
+     - 64
+     - 8
+     - The hot table sorts in a power-of-two tree and reads by a 6-bit index. 48 is refused by the hot table.
+   * - ``ingress_depth``
+     - Request queue entries per host
+     - 2 to 16
+     - 16
+     - 16
+     - 4
+     - No width limits it, and larger values were not simulated.
+   * - ``wdb_entries``
+     - Write-data rows per host (256 gives one row per tag)
+     - 2 to 256
+     - 256
+     - 256
+     - 8
+     - Below 256, ``wdb_entries`` plus ``ingress_depth`` must fit the 8-bit row index.
+   * - ``rsp_entries``
+     - Read-return rows per host (256 gives one row per tag)
+     - 4 to 256
+     - 256
+     - 256
+     - 16
+     - The egress response queue needs at least two slots, and 4 is the smallest value built.
+   * - ``bank_queue_depth``
+     - Entries of a host's queue at a bank
+     - 2 to 8
+     - 8
+     - 8
+     - 4
+     - No width limits it, and larger values were not simulated.
+   * - ``xq_depth``
+     - Entries of a translated sub-queue
+     - 2 to 8
+     - 8
+     - 8
+     - 4
+     - 12 stalled the automatic promotions of ``gx_top_slots16_large`` (see *Known issues*).
+   * - ``class_depth``
+     - Copy-read tokens queued at a channel
+     - 2 to 6
+     - 4
+     - 4
+     - 2
+     - No width limits it, and larger values were not simulated.
+   * - ``copy_buffers``
+     - Not read by any unit
+     - 1 to 64
+     - 64
+     - 16
+     - 4
+     - The copy buffer is sized by ``copy_lines_near`` and ``copy_lines_far``.
+   * - ``copy_lines_near``
+     - Copy buffer lines of a near source channel
+     - Even, 2 to 64
+     - 24
+     - 24
+     - 4
+     - Each part is split over two RAMs of half its lines.
+   * - ``copy_lines_far``
+     - Copy buffer lines of a far source channel
+     - Even, 2 to 64
+     - 64
+     - 64
+     - 8
+     - As ``copy_lines_near``.
+   * - ``write_queue_depth``
+     - Line writes in a bank's write queue
+     - 2 to 4
+     - 4
+     - 4
+     - 4
+     - Every entry is compared with each lookup, and larger values were not simulated.
+   * - ``stack_top``
+     - Entries of a free stack held on chip
+     - Power of two, 4 to 64
+     - 64
+     - 64
+     - 8
+     - The spill and fill thresholds are fractions of the top.
+   * - ``dfq_top``
+     - Entries of the deferred-free queue held on chip
+     - Power of two, 2 to 32
+     - 32
+     - 32
+     - 4
+     - As ``stack_top``.
+   * - ``pin_entries``
+     - Entries of the pin table
+     - 2 to 64
+     - 64
+     - 64
+     - 8
+     - No width limits it, and larger values were not simulated.
+   * - ``cmd_depth``
+     - Entries of the command and completion queues
+     - 2 to 255
+     - 8
+     - 8
+     - 2
+     - ``QUEUE_STATUS`` reports the free commands and the completions in 8-bit fields.
+   * - ``fault_depth``
+     - Entries of the fault log
+     - 2 to 255
+     - 32
+     - 32
+     - 4
+     - ``QUEUE_STATUS`` reports the fault count in an 8-bit field.
+   * - ``sketch_rows``
+     - Rows of the hot-page sketch
+     - 1 to 4
+     - 4
+     - 4
+     - 2
+     - No width limits it, and larger values were not simulated.
+   * - ``sketch_cols``
+     - Columns of each sketch row
+     - Power of two, 4 to 1024
+     - 1024
+     - 1024
+     - 64
+     - The column is a slice of the page number.
+   * - ``cold_candidates``
+     - Cold candidates per host
+     - 2 to 16
+     - 16
+     - 16
+     - 4
+     - No width limits it, and larger values were not simulated.
+
+You can try another value on the test top ``gx_top_odd`` (``dv/tb/top_odd.f``),
+which is not a product build. Its configuration, ``GX_TB_CFG_ODD`` in
+``dv/tb/gx_tb_cfg_pkg.sv``, uses 3 hosts, 24 MSHRs, 6 write-back entries, 12
+slots, 240 trackers with 12 for tables and 12 for copies, 5 extents, request
+queues of 12, bank queues of 6, copy-read token queues of 6, copy buffers of 20
+and 40 lines, write queues of 3, 48 pin entries, 6 commands, 12 fault entries,
+3 sketch rows and 12 cold candidates. The translated sub-queues stay at 8
+entries because of the stall at 12, and the hot candidates stay at 64 because
+the hot table takes only powers of two. ``gx_top_main_odd`` and
+``gx_top_random_odd`` of ``make test`` run on it.
+

@@ -62,7 +62,10 @@ Testbench
 
 The build is chosen by the file list. ``dv/top.f`` compiles the large build,
 ``dv/tb/top_small.f`` the small one and ``dv/tb/top_layout.f`` the layout
-build (see `Gate-level checks`_). ``dv/tb/loopback.f`` and
+build (see `Gate-level checks`_). ``dv/tb/top_odd.f`` compiles the test top
+``gx_top_odd``, whose configuration takes values that are not powers of two
+(*Configuration* in the microarchitecture), and ``main`` and ``random`` run on
+it as ``gx_top_main_odd`` and ``gx_top_random_odd``. ``dv/tb/loopback.f`` and
 ``dv/tb/loopback_small.f`` replace the block by the loopback stand-in, which
 sends host h to channel h mod 4 (or mod 2) at its own line address. Every test
 ends with a line ``N passed, N failed`` and fails the run with ``$fatal`` when
@@ -1222,6 +1225,10 @@ self-tests also pass on Verilator, on both builds.
      - pass
      - pass
      - Worst hit path 11 cycles, worst response path 4 cycles
+   * - ``main``, ``random`` on ``gx_top_odd``
+     - n/a
+     - n/a
+     - Both pass on the test configuration of ``dv/tb/top_odd.f``
    * - ``corners``
      - pass
      - pass

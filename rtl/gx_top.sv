@@ -63,6 +63,9 @@ module gx_top
   localparam int unsigned Faults = FaultEpoch + 1;
   localparam int unsigned Fatals = Banks + 1;
 
+  // Configuration ranges
+  gx_cfg_check #(.CFG(CFG)) u_cfg_check ();
+
   // Control and status
   gx_regs_t regs;
   logic fatal;

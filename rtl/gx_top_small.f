@@ -8,5 +8,6 @@ rtl/gx_pkg.sv
 -f rtl/gx_tracker.f
 -f rtl/gx_scanner.f
 -f rtl/gx_control.f
+rtl/gx_cfg_check.sv
 rtl/gx_top.sv
 rtl/gx_top_small.sv

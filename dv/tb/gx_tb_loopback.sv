@@ -5,7 +5,7 @@
 module gx_tb_loopback
   import gx_pkg::*;
 #(
-    parameter gx_cfg_t CFG = GX_CFG_LARGE
+    parameter gx_cfg_t CFG = gx_tb_pkg::TB_CFG
 ) (
     input logic clk,
     input logic rst_n,

@@ -12,6 +12,8 @@ package gx_tb_pkg;
   localparam gx_cfg_t TB_CFG = GX_CFG_SMALL;
 `elsif GX_TB_LAYOUT
   localparam gx_cfg_t TB_CFG = GX_CFG_LAYOUT;
+`elsif GX_TB_ODD
+  localparam gx_cfg_t TB_CFG = gx_tb_cfg_pkg::GX_TB_CFG_ODD;
 `else
   localparam gx_cfg_t TB_CFG = GX_CFG_LARGE;
 `endif
@@ -255,7 +257,7 @@ package gx_tb_pkg;
     // Send this request in the cycle in which the block answers its tag
     function void reuse_on_response(gx_host_req_t request);
       reuse_request = request;
-      reuse_armed = 1'b1;
+      reuse_armed   = 1'b1;
     endfunction
 
     function void read(hline_t line_addr);

@@ -54,93 +54,17 @@ module tb;
 
   // Block, or the loopback stand-in
 `ifdef GX_TB_LOOPBACK
-  gx_tb_loopback #(
-      .CFG(CFG)
-  ) u_dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .host_req_valid(host_req_valid),
-      .host_req(host_req),
-      .host_req_credit(host_req_credit),
-      .host_rsp_valid(host_rsp_valid),
-      .host_rsp(host_rsp),
-      .host_rsp_credit(host_rsp_credit),
-      .flush_req(flush_req),
-      .flush_done(flush_done),
-      .near_axi_req(near_axi_req),
-      .near_axi_rsp(near_axi_rsp),
-      .far_axi_req(far_axi_req),
-      .far_axi_rsp(far_axi_rsp),
-      .paddr(paddr),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(pwrite),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(pprot),
-      .prdata(prdata),
-      .pready(pready),
-      .pslverr(pslverr),
-      .irq(irq)
-  );
+  `define GX_TB_DUT gx_tb_loopback
 `elsif GX_TB_SMALL
-  gx_top_small u_dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .host_req_valid(host_req_valid),
-      .host_req(host_req),
-      .host_req_credit(host_req_credit),
-      .host_rsp_valid(host_rsp_valid),
-      .host_rsp(host_rsp),
-      .host_rsp_credit(host_rsp_credit),
-      .flush_req(flush_req),
-      .flush_done(flush_done),
-      .near_axi_req(near_axi_req),
-      .near_axi_rsp(near_axi_rsp),
-      .far_axi_req(far_axi_req),
-      .far_axi_rsp(far_axi_rsp),
-      .paddr(paddr),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(pwrite),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(pprot),
-      .prdata(prdata),
-      .pready(pready),
-      .pslverr(pslverr),
-      .irq(irq)
-  );
+  `define GX_TB_DUT gx_top_small
 `elsif GX_TB_LAYOUT
-  gx_top_layout u_dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .host_req_valid(host_req_valid),
-      .host_req(host_req),
-      .host_req_credit(host_req_credit),
-      .host_rsp_valid(host_rsp_valid),
-      .host_rsp(host_rsp),
-      .host_rsp_credit(host_rsp_credit),
-      .flush_req(flush_req),
-      .flush_done(flush_done),
-      .near_axi_req(near_axi_req),
-      .near_axi_rsp(near_axi_rsp),
-      .far_axi_req(far_axi_req),
-      .far_axi_rsp(far_axi_rsp),
-      .paddr(paddr),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(pwrite),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(pprot),
-      .prdata(prdata),
-      .pready(pready),
-      .pslverr(pslverr),
-      .irq(irq)
-  );
+  `define GX_TB_DUT gx_top_layout
+`elsif GX_TB_ODD
+  `define GX_TB_DUT gx_top_odd
 `else
-  gx_top_large u_dut (
+  `define GX_TB_DUT gx_top_large
+`endif
+  `GX_TB_DUT u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .host_req_valid(host_req_valid),
@@ -167,7 +91,6 @@ module tb;
       .pslverr(pslverr),
       .irq(irq)
   );
-`endif
 
   // Host agents
   for (genvar host = 0; host < HOSTS; host++) begin : gen_host
