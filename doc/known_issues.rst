@@ -129,16 +129,11 @@ data corruption or hang.
        ``make formal-bank`` runs the proof, and CI does not, because
        ``make formal`` already takes about the time CI gives it.
    * - Line and branch coverage
-     - Failing test under coverage
-     - ``make coverage`` meets its figures (98.8% of lines, 97.8% of
-       branches, 38 of 38 cover points), but ``gx_top_tiering_small`` fails
-       there: five reads of register ``0200`` see no ``pready`` in 64 cycles
-       and then ``pslverr``, on Verilator only. The RTL drives ``pready`` one
-       cycle after ``psel``, so the testbench's APB driver under Verilator's
-       scheduling is suspected, but this was not examined. The test runs to
-       its end and still hits its cover points, and CI passes it by
-       ``dv/coverage_known.tsv``. The 50 tests of builds not listed in
-       ``dv/coverage_builds.tsv`` are not run under coverage in CI.
+     - Limitation
+     - ``make coverage`` leaves out the 53 tests of ``dv/tests.list`` that
+       ``dv/coverage_builds.tsv`` does not select, among them every test of
+       the layout build and of ``gx_top_odd``, so they are not run under
+       coverage in CI.
    * - Reads past the end of an array
      - Elaboration warning
      - ``make elab`` passes, but warns that a read can pass the end of

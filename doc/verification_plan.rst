@@ -976,9 +976,10 @@ and the wall and CPU seconds of every build and test to
      - 38 of 38
    * - Tests run, on 8 instrumented builds
      - 32 of 83. ``gx_top_slots16_large`` and ``gx_top_slots16_small`` are
-       known issues of ``dv/tests.list``, and ``gx_top_tiering_small`` fails a
-       check on Verilator only (see *Line and branch coverage* in
-       ``doc/known_issues.rst``)
+       known issues of ``dv/tests.list``. ``gx_top_tiering_small`` failed a
+       check in this run, on Verilator only, which the change of the APB
+       requester below removes. The full ``make coverage`` has not been run
+       since
    * - CPU seconds (verilate, compile, run)
      - 2,725 (167, 1,506, 1,051)
    * - Wall time in ``bash .ci/run``, ``JOBS=4`` beside the other steps
@@ -991,8 +992,16 @@ Coverage in CI
 on half the cores, beside ``make test``, ``make mutants`` and ``make formal``,
 and waits for it at the end. CI fails when a figure is below its target, a
 cover point is missed, a test fails or stops early, a report is missing or a
-line cannot be parsed. CI passes ``dv/coverage_known.tsv``, which holds only
-the test that fails a check on Verilator alone, and no cover point.
+line cannot be parsed. CI passes ``dv/coverage_known.tsv``, which now lists
+no test and no cover point.
+
+The APB requester of the testbench keeps ``psel`` high from one transfer to a
+waiting one, and returns the bus to idle only when no request waits. It used
+to drive the bus idle and start the next transfer in the same time step, with
+two nonblocking assignments to ``psel``. Verilator 5.052 did not keep their
+order, so ``psel`` stayed low, and the first read of the occupancy sampler of
+``tiering`` (register ``0200``) timed out in each of the five rounds of the
+small build. The CSR unit's ``pready`` was correct throughout.
 
 In the CI run of this version the coverage step took 1,709 s beside the other
 steps, and the whole of ``bash .ci/run`` took 30 minutes on 8 cores. The

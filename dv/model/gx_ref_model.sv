@@ -861,7 +861,8 @@ package gx_ref_pkg;
     // Most class transfers of one direction that the window of WINDOW edges ending at edge
     // last may hold. A window that contains a change is bounded by the larger share.
     function int unsigned class_window_limit(longint unsigned last);
-      longint unsigned first = (last >= CLASS_WINDOW - 1) ? last - (CLASS_WINDOW - 1) : 0;
+      longint unsigned window = longint'(CLASS_WINDOW);
+      longint unsigned first = (last >= window - 1) ? last - (window - 1) : 0;
       int unsigned limit = CLASS_SHARE_RESET;
 
       // Drop changes that a later change made old before this window began

@@ -78,13 +78,14 @@ module gx_tb_apb
     if (pslverr !== 1'b0 && pslverr !== 1'b1) begin
       fail($sformatf("APB at %h: pslverr is %b", addr, pslverr));
     end
-    psel <= 1'b0;
-    penable <= 1'b0;
-    pwrite <= 1'b0;
     busy = 1'b0;
   endtask
 
   // Run queued transfers one after another
+  // A waiting transfer starts its setup phase in the cycle after the access
+  // phase, with psel held. The bus goes idle only when no request waits,
+  // because Verilator 5.052 did not keep the order of two nonblocking
+  // assignments to psel in one time step, and psel stayed low.
   initial begin
     apb_request_t request;
     logic [31:0] data;
@@ -96,6 +97,11 @@ module gx_tb_apb
       apb_result_data[apb_completed]  = data;
       apb_result_error[apb_completed] = error;
       apb_completed++;
+      if (apb_requests.size() == 0) begin
+        psel <= 1'b0;
+        penable <= 1'b0;
+        pwrite <= 1'b0;
+      end
     end
   end
 

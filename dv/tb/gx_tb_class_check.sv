@@ -9,17 +9,17 @@ module gx_tb_class_check
 #(
     parameter int unsigned CHANNELS = 4
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
+    input logic                       clk,
+    input logic                       rst_n,
     input gx_axi_req_t [CHANNELS-1:0] axi_req,
     input gx_axi_rsp_t [CHANNELS-1:0] axi_rsp,
-    input logic        [          15:0] paddr,
-    input logic                             psel,
-    input logic                             penable,
-    input logic                             pwrite,
-    input logic        [          31:0] pwdata,
-    input logic        [           3:0] pstrb,
-    input logic                             pready
+    input logic        [        15:0] paddr,
+    input logic                       psel,
+    input logic                       penable,
+    input logic                       pwrite,
+    input logic        [        31:0] pwdata,
+    input logic        [         3:0] pstrb,
+    input logic                       pready
 );
 
   localparam logic [3:0] CLASS_QOS = 4'd1;
@@ -48,7 +48,7 @@ module gx_tb_class_check
     int unsigned held;
     transfers[channel][direction]++;
     times[channel][direction].push_back(now);
-    while (times[channel][direction][0] + CLASS_WINDOW <= now) begin
+    while (times[channel][direction][0] + longint'(CLASS_WINDOW) <= now) begin
       void'(times[channel][direction].pop_front());
     end
     held  = times[channel][direction].size();
@@ -61,7 +61,9 @@ module gx_tb_class_check
              "channel %0d: %0d class %s in the %0d cycles to %0d, limit %0d",
              channel,
              held,
-             direction_name(direction),
+             direction_name(
+                 direction
+             ),
              CLASS_WINDOW,
              now,
              limit
@@ -113,12 +115,15 @@ module gx_tb_class_check
         if (transfers[channel][direction] == 0) continue;
         note($sformatf(
              "class %s on channel %0d: %0d, at most %0d in one window%s",
-             direction_name(direction),
+             direction_name(
+                 direction
+             ),
              channel,
              transfers[channel][direction],
              peak[channel][direction],
-             excess[channel][direction] > 0 ?
-                 $sformatf(", %0d over the limit", excess[channel][direction]) : ""
+             excess[channel][direction] > 0 ? $sformatf(
+                 ", %0d over the limit", excess[channel][direction]
+             ) : ""
              ));
       end
     end

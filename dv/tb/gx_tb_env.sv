@@ -270,24 +270,25 @@ package gx_tb_env_pkg;
     int owner_cache[longint unsigned];
 
     function int host_of_access(int unsigned channel, caddr_t caddr);
-      longint unsigned key = (longint'(channel) << 40) | longint'(caddr >> GX_LINE_W);
-      longint unsigned slot = longint'(caddr >> GX_LINE_W);
-      bit near = channel < TB_NEAR_CHANS;
-      longint unsigned base = near ? setup.near_base : setup.far_base;
-      longint unsigned count = near ? TB_NEAR_CHANS : TB_FAR_CHANS;
+      longint unsigned slot = longint'(caddr) >> GX_LINE_W;
+      longint unsigned key = (longint'(channel) << 40) | slot;
+      bit is_near = channel < TB_NEAR_CHANS;
+      longint unsigned base = is_near ? setup.near_base : setup.far_base;
+      int unsigned chans = is_near ? TB_NEAR_CHANS : TB_FAR_CHANS;
+      int unsigned index = is_near ? channel : channel - TB_NEAR_CHANS;
       longint unsigned frame;
       longint page = -1;
       int owner = -1;
       if (owner_cache.exists(key)) return owner_cache[key];
       if (slot >= base) begin
-        frame = (slot - base) * count + (near ? channel : channel - TB_NEAR_CHANS);
+        frame = (slot - base) * longint'(chans) + longint'(index);
         foreach (model.place[moved]) begin
-          if (model.place[moved].tier == (near ? GX_TIER_NEAR : GX_TIER_FAR) &&
+          if (model.place[moved].tier == (is_near ? GX_TIER_NEAR : GX_TIER_FAR) &&
               model.place[moved].frame == frame) begin
             page = longint'(moved);
           end
         end
-        if (page < 0 && !near && !model.place.exists(frame)) page = longint'(frame);
+        if (page < 0 && !is_near && !model.place.exists(frame)) page = longint'(frame);
       end
       for (int host = 0; host < int'(TB_HOSTS) && page >= 0; host++) begin
         if (page >= longint'(setup.host_pool_base[host]) &&

@@ -116,9 +116,8 @@ module gx_test_throughput;
   // Pin pages of the host's table line until each near channel holds one
   task automatic place_pages(int unsigned host);
     longint unsigned first = (host % BANKS) * GX_ENTRIES_PER_TLINE;
-    longint near_page[NEAR_CHANS];
+    longint near_page[2] = '{-1, -1};
     cpl_status_e status;
-    for (int channel = 0; channel < NEAR_CHANS; channel++) near_page[channel] = -1;
     for (longint unsigned page = first + 2; page < first + 10; page++) begin
       int unsigned channel;
       if (near_page[0] >= 0 && near_page[1] >= 0) break;
