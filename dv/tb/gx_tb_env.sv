@@ -137,6 +137,23 @@ package gx_tb_env_pkg;
       wait_completion(id, limit, status);
     endtask
 
+    // Check the status that a command completed with
+    function void expect_status(cpl_status_e status, cpl_status_e expected, string what);
+      void'(expect_true(
+          status == expected,
+          $sformatf(
+              "%s completed %s, expected %s", what, status.name(), expected.name())
+      ));
+    endfunction
+
+    // Run a command on one page of a host and check its status
+    task page_command(cmd_op_e op, int unsigned host, longint unsigned page, gx_tier_e tier,
+                      cpl_status_e expected);
+      cpl_status_e status;
+      command(op, pool_page(host, page), 0, tier, 0, 0, 0, status);
+      expect_status(status, expected, $sformatf("%s of host %0d page %0d", op.name(), host, page));
+    endtask
+
     task push_command(cmd_op_e op, longint unsigned page, int unsigned host, gx_tier_e tier,
                       longint unsigned reserve_value, longint unsigned cap_value,
                       int unsigned budget_value, int unsigned id);
@@ -432,5 +449,161 @@ package gx_tb_env_pkg;
   endclass
 
   gx_tb_env env;
+
+  // Epoch advances counted from reads of EPOCH, each passed to the model
+  class gx_tb_epoch_watch;
+    logic [31:0] seen;
+    int unsigned advances;
+
+    // Set while another process polls, so that a waiter only watches the count
+    bit polled_elsewhere;
+
+    // Take EPOCH as it is, after a reset or a configuration
+    task sync();
+      env.reg_read(EPOCH, seen);
+    endtask
+
+    // Read EPOCH and count the advances since the last read
+    task poll();
+      logic [31:0] epoch;
+      int unsigned steps;
+      env.reg_read(EPOCH, epoch);
+      steps = (epoch - seen) & 32'h3;
+      void'(expect_true(steps <= 1, $sformatf("epoch moved %0d between two reads", steps)));
+      repeat (steps) model.on_epoch_advance();
+      advances += steps;
+      seen = epoch;
+    endtask
+
+    task wait_advances(int unsigned count, longint unsigned limit);
+      int unsigned target = advances + count;
+      longint unsigned start = cycle;
+      while (advances < target && cycle - start < limit) begin
+        if (!polled_elsewhere) poll();
+        env.cycles(8);
+      end
+      void'(expect_true(advances >= target, $sformatf("no epoch advance in %0d cycles", limit)));
+    endtask
+  endclass
+
+  // Pins and page moves made by commands run one at a time, with no policy migrations
+  class gx_tb_command_book;
+    bit pinned[longint unsigned];
+    bit moved[longint unsigned];
+    int unsigned pin_count;
+    int unsigned migrations;
+
+    // Pages of each host, from its first, that count toward its near occupancy
+    longint unsigned pages;
+
+    function new(longint unsigned pages);
+      this.pages = pages;
+    endfunction
+
+    function int unsigned near_pages(int unsigned host);
+      int unsigned count = 0;
+      for (longint unsigned page = 0; page < pages; page++) begin
+        if (model.place_of(env.pool_page(host, page)).tier == GX_TIER_NEAR) count++;
+      end
+      return count;
+    endfunction
+
+    // Status a command must complete with
+    function cpl_status_e expected_status(cmd_op_e op, int unsigned host, longint unsigned page,
+                                          gx_tier_e tier, setup_t setup);
+      longint unsigned pool = env.pool_page(host, page);
+      int unsigned occupancy = near_pages(host);
+      case (op)
+        OP_PIN: begin
+          if (pinned.exists(pool)) return CPL_PINNED;
+          if (pin_count >= TB_CFG.pin_entries) return CPL_PIN_FULL;
+          if (tier == GX_TIER_NEAR && longint'(occupancy) >= longint'(setup.cap[host])) begin
+            return CPL_INFEASIBLE;
+          end
+          return CPL_DONE;
+        end
+        OP_UNPIN: return pinned.exists(pool) ? CPL_DONE : CPL_UNKNOWN_PAGE;
+        OP_DEMOTE: begin
+          if (pinned.exists(pool)) return CPL_PINNED;
+          if (longint'(occupancy) - 1 < longint'(setup.reserve[host])) return CPL_BELOW_RESERVE;
+          return CPL_DONE;
+        end
+        default:  return CPL_FAILED;
+      endcase
+    endfunction
+
+    // Apply a command that completed with CPL_DONE to the model
+    function void apply(cmd_op_e op, int unsigned host, longint unsigned page, gx_tier_e tier);
+      longint unsigned pool = env.pool_page(host, page);
+      place_t where = model.place_of(pool);
+      case (op)
+        OP_PIN: begin
+          pinned[pool] = 1'b1;
+          pin_count++;
+          if (where.tier != tier) begin
+            if (tier == GX_TIER_FAR) model.on_forced_demotion(host);
+            model.move_page(pool, tier, '1);
+            moved[pool] = 1'b1;
+            migrations++;
+          end
+        end
+        OP_UNPIN: begin
+          pinned.delete(pool);
+          pin_count--;
+        end
+        OP_DEMOTE: begin
+          if (where.tier != GX_TIER_FAR) begin
+            model.on_forced_demotion(host);
+            model.move_page(pool, GX_TIER_FAR, '1);
+            moved[pool] = 1'b1;
+            migrations++;
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Run one command, check its status and apply it
+    task run(cmd_op_e op, int unsigned host, longint unsigned page, gx_tier_e tier, setup_t setup);
+      cpl_status_e expected = expected_status(op, host, page, tier, setup);
+      cpl_status_e status;
+      env.command(op, env.pool_page(host, page), 0, tier, 0, 0, 0, status);
+      void'(expect_true(
+          status == expected,
+          $sformatf(
+              "%s %s of host %0d page %0d completed %s, expected %s",
+              op.name(),
+              tier == GX_TIER_NEAR ? "near" : "far",
+              host,
+              page,
+              status.name(),
+              expected.name())
+      ));
+      if (status == CPL_DONE) apply(op, host, page, tier);
+    endtask
+
+    // Make every moved page unique in memory, then find its frame
+    task learn_moved_pages();
+      foreach (moved[pool]) begin
+        for (int host = 0; host < int'(TB_HOSTS); host++) begin
+          if (owns(host, pool)) env.write_page(host, pool - env.setup.host_pool_base[host]);
+        end
+      end
+      env.wait_idle(100_000, "writes to moved pages");
+      env.settle();
+      foreach (moved[pool]) begin
+        for (int host = 0; host < int'(TB_HOSTS); host++) begin
+          if (owns(host, pool)) begin
+            env.learn_frame(host, pool - env.setup.host_pool_base[host], model.place_of(pool).tier);
+          end
+        end
+      end
+    endtask
+
+    function bit owns(int unsigned host, longint unsigned pool);
+      return pool >= env.setup.host_pool_base[host] &&
+          pool < env.setup.host_pool_base[host] + env.setup.host_pool_pages[host];
+    endfunction
+  endclass
 
 endpackage

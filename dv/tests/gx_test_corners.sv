@@ -31,14 +31,6 @@ module gx_test_corners;
     end
   endtask
 
-  task automatic expect_status(cpl_status_e status, cpl_status_e expected, string what);
-    void'(expect_true(
-        status == expected,
-        $sformatf(
-            "%s completed %s, expected %s", what, status.name(), expected.name())
-    ));
-  endtask
-
   // Tell whether a pushed command has not completed yet
   function automatic bit status_pending(int unsigned id);
     return !env.completions.exists(id);
@@ -93,7 +85,7 @@ module gx_test_corners;
     host_ctl[host].read(host_line(host, page, line));
     host_ctl[host].read(host_line(host, page, line + 1));
     env.wait_completion(id, 400_000, status);
-    expect_status(status, CPL_DONE, "PIN");
+    env.expect_status(status, CPL_DONE, "PIN");
     env.wait_idle(40_000, "requests during the copy");
     void'(expect_true(
         response_cycle(
@@ -145,7 +137,7 @@ module gx_test_corners;
     if (status_pending(id)) cover_hit("migration.evicted_mid_migration");
     env.read_page(host, page);
     env.wait_completion(id, 400_000, status);
-    expect_status(status, CPL_DONE, "PIN across an eviction");
+    env.expect_status(status, CPL_DONE, "PIN across an eviction");
     mem[source.channel].clear_rules();
     env.write_page(host, page);
     env.wait_idle(40_000, "accesses after the commit");
@@ -184,7 +176,7 @@ module gx_test_corners;
     host_ctl[host].push(item);
     env.cycles(200);
     env.command(OP_PIN, env.pool_page(host, page), 0, GX_TIER_NEAR, 0, 0, 0, status);
-    expect_status(status, CPL_DONE, "PIN with a slow read outstanding");
+    env.expect_status(status, CPL_DONE, "PIN with a slow read outstanding");
 
     // The ring stops three epochs on, host traffic does not, and the old frame is kept
     traffic(2_000, HOSTS > 1 ? 3 % HOSTS : 0);
@@ -232,20 +224,20 @@ module gx_test_corners;
     int unsigned moved = 0;
     note("quota cut below the occupancy");
     env.command(OP_QUOTA, 0, host, GX_TIER_NEAR, 1, 4, 0, status);
-    expect_status(status, CPL_DONE, "QUOTA");
+    env.expect_status(status, CPL_DONE, "QUOTA");
     model.on_quota(host, 1, 4);
     if (other != host) begin
       env.command(OP_PIN, env.pool_page(other, 10), 0, GX_TIER_NEAR, 0, 0, 0, status);
-      expect_status(status, CPL_DONE, "PIN of the other host");
+      env.expect_status(status, CPL_DONE, "PIN of the other host");
     end
 
     // Bring the host to four near pages that are not pinned
     env.reg_read(host_status(host, HOST_NEAR_OCCUPANCY), occupancy);
     while (occupancy + moved < 4) begin
       env.command(OP_PIN, env.pool_page(host, 10 + moved), 0, GX_TIER_NEAR, 0, 0, 0, status);
-      expect_status(status, CPL_DONE, "PIN");
+      env.expect_status(status, CPL_DONE, "PIN");
       env.command(OP_UNPIN, env.pool_page(host, 10 + moved), 0, GX_TIER_NEAR, 0, 0, 0, status);
-      expect_status(status, CPL_DONE, "UNPIN");
+      env.expect_status(status, CPL_DONE, "UNPIN");
       moved++;
     end
     env.reg_read(host_status(host, HOST_NEAR_OCCUPANCY), occupancy);
@@ -255,7 +247,7 @@ module gx_test_corners;
     if (other != host) model.check_occupancy("before the cut", other, other_before);
     env.reg_write(SCAN_INTERVAL, 64);
     env.command(OP_QUOTA, 0, host, GX_TIER_NEAR, 1, 2, 0, status);
-    expect_status(status, CPL_DONE, "QUOTA cut below the occupancy");
+    env.expect_status(status, CPL_DONE, "QUOTA cut below the occupancy");
     cover_hit("quota.cut_below_occupancy");
     model.on_quota(host, 1, 2);
     traffic(3_000);
@@ -314,7 +306,7 @@ module gx_test_corners;
     void'(expect_true(tb.flush_done[host] === 1'b1, "flush_done not raised"));
     host_ctl[host].flush = 1'b0;
     env.wait_completion(id, 400_000, status);
-    expect_status(status, CPL_DONE, "PIN across the flush");
+    env.expect_status(status, CPL_DONE, "PIN across the flush");
     mem[first.channel].clear_rules();
     env.read_page(host, page);
     env.wait_idle(20_000, "reads after the flush");

@@ -39,9 +39,7 @@ module gx_test_hot_lines;
   bit use_timing = 1'b1;
 
   setup_t setup;
-  bit pinned[longint unsigned];
-  bit moved[longint unsigned];
-  int unsigned pin_count;
+  gx_tb_command_book book;
   bit traffic_running;
   bit commands_done;
   bit reuses_done;
@@ -50,76 +48,12 @@ module gx_test_hot_lines;
 
   // Statistics
   int unsigned commands_run;
-  int unsigned migrations_done;
   int unsigned flushes;
   int unsigned reuses_armed;
   int unsigned reuses_missed;
 
   // Latency of each memory model as the testbench set it
   int unsigned base_latency[TB_CHANNELS];
-
-  function automatic int unsigned near_pages(int unsigned host);
-    int unsigned count = 0;
-    for (longint unsigned page = 0; page < pages; page++) begin
-      if (model.place_of(env.pool_page(host, page)).tier == GX_TIER_NEAR) count++;
-    end
-    return count;
-  endfunction
-
-  // Status a command must complete with, one command at a time and no policy
-  function automatic cpl_status_e expected_status(cmd_op_e op, int unsigned host,
-                                                  longint unsigned page, gx_tier_e tier);
-    longint unsigned pool = env.pool_page(host, page);
-    int unsigned occupancy = near_pages(host);
-    case (op)
-      OP_PIN: begin
-        if (pinned.exists(pool)) return CPL_PINNED;
-        if (pin_count >= TB_CFG.pin_entries) return CPL_PIN_FULL;
-        if (tier == GX_TIER_NEAR && longint'(occupancy) >= longint'(setup.cap[host])) begin
-          return CPL_INFEASIBLE;
-        end
-        return CPL_DONE;
-      end
-      OP_UNPIN: return pinned.exists(pool) ? CPL_DONE : CPL_UNKNOWN_PAGE;
-      OP_DEMOTE: begin
-        if (pinned.exists(pool)) return CPL_PINNED;
-        if (longint'(occupancy) - 1 < longint'(setup.reserve[host])) return CPL_BELOW_RESERVE;
-        return CPL_DONE;
-      end
-      default:  return CPL_FAILED;
-    endcase
-  endfunction
-
-  function automatic void apply_command(cmd_op_e op, int unsigned host, longint unsigned page,
-                                        gx_tier_e tier);
-    longint unsigned pool = env.pool_page(host, page);
-    place_t where = model.place_of(pool);
-    case (op)
-      OP_PIN: begin
-        pinned[pool] = 1'b1;
-        pin_count++;
-        if (where.tier != tier) begin
-          if (tier == GX_TIER_FAR) model.on_forced_demotion(host);
-          model.move_page(pool, tier, '1);
-          moved[pool] = 1'b1;
-          migrations_done++;
-        end
-      end
-      OP_UNPIN: begin
-        pinned.delete(pool);
-        pin_count--;
-      end
-      OP_DEMOTE: begin
-        if (where.tier != GX_TIER_FAR) begin
-          model.on_forced_demotion(host);
-          model.move_page(pool, GX_TIER_FAR, '1);
-          moved[pool] = 1'b1;
-          migrations_done++;
-        end
-      end
-      default: ;
-    endcase
-  endfunction
 
   // Pins, unpins and demotions of the hot pages, one after another while traffic runs. Half of
   // them move pages of the last host, whose table line its own evictions push out, so that its
@@ -131,23 +65,9 @@ module gx_test_hot_lines;
       longint unsigned page = $urandom_range(pages - 1);
       cmd_op_e op = cmd_op_e'($urandom_range(3, 1));
       gx_tier_e tier = gx_tier_e'($urandom_range(2) == 0);
-      cpl_status_e expected = expected_status(op, host, page, tier);
-      cpl_status_e status;
       migrating_page = longint'(env.pool_page(host, page));
-      env.command(op, env.pool_page(host, page), 0, tier, 0, 0, 0, status);
+      book.run(op, host, page, tier, setup);
       commands_run++;
-      void'(expect_true(
-          status == expected,
-          $sformatf(
-              "%s %s of host %0d page %0d completed %s, expected %s",
-              op.name(),
-              tier == GX_TIER_NEAR ? "near" : "far",
-              host,
-              page,
-              status.name(),
-              expected.name())
-      ));
-      if (status == CPL_DONE) apply_command(op, host, page, tier);
       migrating_page = -1;
       env.cycles($urandom_range(60));
     end
@@ -296,7 +216,7 @@ module gx_test_hot_lines;
       mask_t wrong;
       if (line.host != host || line.known == '0) continue;
       if (!model.translate(host, line.line_addr, page)) continue;
-      if (moved.exists(page) || longint'(page) == migrating_page) continue;
+      if (book.moved.exists(page) || longint'(page) == migrating_page) continue;
       void'(model.locate(host, line.line_addr, where));
       wrong = mismatch_bytes(mem[where.channel].read_line(where.caddr), line.data, line.known);
       checked++;
@@ -406,26 +326,6 @@ module gx_test_hot_lines;
          ));
   endtask
 
-  // Make every moved page unique in memory, then find its frame
-  task automatic learn_moved_pages();
-    foreach (moved[pool]) begin
-      for (int host = 0; host < HOSTS; host++) begin
-        if (pool >= setup.host_pool_base[host] && pool < setup.host_pool_base[host] + pages) begin
-          env.write_page(host, pool - setup.host_pool_base[host]);
-        end
-      end
-    end
-    env.wait_idle(100_000, "writes to moved pages");
-    env.settle();
-    foreach (moved[pool]) begin
-      for (int host = 0; host < HOSTS; host++) begin
-        if (pool >= setup.host_pool_base[host] && pool < setup.host_pool_base[host] + pages) begin
-          env.learn_frame(host, pool - setup.host_pool_base[host], model.place_of(pool).tier);
-        end
-      end
-    end
-  endtask
-
   task automatic run();
     void'($value$plusargs("hot_rounds=%d", rounds));
     void'($value$plusargs("hot_requests=%d", round_requests));
@@ -439,6 +339,7 @@ module gx_test_hot_lines;
     void'($value$plusargs("hot_timing=%d", use_timing));
     void'($value$plusargs("hot_repeats=%d", use_repeats));
     env.cycles(1);
+    book = new(pages);
     setup = add_sweep(default_setup(HOSTS, RANGE_PAGES), HOSTS);
     setup.near_frames = 128;
     for (int host = 0; host < HOSTS; host++) begin
@@ -473,7 +374,7 @@ module gx_test_hot_lines;
     note($sformatf(
          "%0d commands, %0d migrations, %0d flushes, %0d reuses armed (%0d missed, %0d sent)",
          commands_run,
-         migrations_done,
+         book.migrations,
          flushes,
          reuses_armed,
          reuses_missed,
@@ -486,7 +387,7 @@ module gx_test_hot_lines;
             "%0d table reads of %0d hot lines, no line was filled again", refills(), TABLE_LINES)
     ));
     void'(expect_true(
-        !use_commands || pages < 2 || migrations_done > 0, "no page moved during the rounds"
+        !use_commands || pages < 2 || book.migrations > 0, "no page moved during the rounds"
     ));
 
     for (int channel = 0; channel < TB_CHANNELS; channel++) begin
@@ -498,7 +399,7 @@ module gx_test_hot_lines;
       host_ctl[host].withhold_percent = 0;
       host_ctl[host].reuse_freed_tags = 1'b0;
     end
-    learn_moved_pages();
+    book.learn_moved_pages();
     env.check_quiescent("end of test");
     tb.finish_test();
   endtask

@@ -56,22 +56,6 @@ module gx_test_main;
     ));
   endtask
 
-  task automatic command_ok(cmd_op_e op, int unsigned host, longint unsigned page, gx_tier_e tier,
-                            cpl_status_e expected);
-    cpl_status_e status;
-    env.command(op, env.pool_page(host, page), 0, tier, 0, 0, 0, status);
-    void'(expect_true(
-        status == expected,
-        $sformatf(
-            "%s of host %0d page %0d completed %s, expected %s",
-            op.name(),
-            host,
-            page,
-            status.name(),
-            expected.name())
-    ));
-  endtask
-
   task automatic traffic(int unsigned count);
     for (int host = 0; host < HOSTS; host++) begin
       host_ctl[host].region_first.delete();
@@ -155,7 +139,7 @@ module gx_test_main;
     note("promotion with concurrent traffic");
     traffic(3_000);
     for (int page = 5; page < 9; page++) begin
-      command_ok(OP_PIN, 0, page, GX_TIER_NEAR, CPL_DONE);
+      env.page_command(OP_PIN, 0, page, GX_TIER_NEAR, CPL_DONE);
       pinned_pages++;
       env.wait_idle(200_000, "traffic around the pin");
       env.learn_frame(0, page, GX_TIER_NEAR);
@@ -199,11 +183,11 @@ module gx_test_main;
       if (free_far == 0) env.cycles(100);
     end
     void'(expect_true(free_far > 0, "no freed far frame came back"));
-    command_ok(OP_DEMOTE, 0, 5, GX_TIER_FAR, CPL_PINNED);
-    command_ok(OP_UNPIN, 0, 5, GX_TIER_FAR, CPL_DONE);
+    env.page_command(OP_DEMOTE, 0, 5, GX_TIER_FAR, CPL_PINNED);
+    env.page_command(OP_UNPIN, 0, 5, GX_TIER_FAR, CPL_DONE);
     model.on_forced_demotion(0);
     traffic(2_000);
-    command_ok(OP_DEMOTE, 0, 5, GX_TIER_FAR, CPL_DONE);
+    env.page_command(OP_DEMOTE, 0, 5, GX_TIER_FAR, CPL_DONE);
     env.wait_idle(200_000, "traffic around the demotion");
     env.learn_frame(0, 5, GX_TIER_FAR);
     frame = longint'(model.place_of(env.pool_page(0, 5)).frame);

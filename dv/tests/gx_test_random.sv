@@ -19,72 +19,9 @@ module gx_test_random;
   int unsigned phase_requests = 1_500;
 
   setup_t setup;
-  bit pinned[longint unsigned];
-  bit moved[longint unsigned];
-  int unsigned pin_count;
+  gx_tb_command_book book;
   bit traffic_running;
   bit stream_done;
-
-  function automatic int unsigned near_pages(int unsigned host);
-    int unsigned count = 0;
-    for (longint unsigned page = 0; page < PAGES; page++) begin
-      if (model.place_of(env.pool_page(host, page)).tier == GX_TIER_NEAR) count++;
-    end
-    return count;
-  endfunction
-
-  // Status a command must complete with, run one at a time with no policy migrations
-  function automatic cpl_status_e expected_status(cmd_op_e op, int unsigned host,
-                                                  longint unsigned page, gx_tier_e tier);
-    longint unsigned pool = env.pool_page(host, page);
-    int unsigned occupancy = near_pages(host);
-    case (op)
-      OP_PIN: begin
-        if (pinned.exists(pool)) return CPL_PINNED;
-        if (pin_count >= 64) return CPL_PIN_FULL;
-        if (tier == GX_TIER_NEAR && longint'(occupancy) >= longint'(setup.cap[host])) begin
-          return CPL_INFEASIBLE;
-        end
-        return CPL_DONE;
-      end
-      OP_UNPIN: return pinned.exists(pool) ? CPL_DONE : CPL_UNKNOWN_PAGE;
-      OP_DEMOTE: begin
-        if (pinned.exists(pool)) return CPL_PINNED;
-        if (longint'(occupancy) - 1 < longint'(setup.reserve[host])) return CPL_BELOW_RESERVE;
-        return CPL_DONE;
-      end
-      default:  return CPL_FAILED;
-    endcase
-  endfunction
-
-  function automatic void apply_command(cmd_op_e op, int unsigned host, longint unsigned page,
-                                        gx_tier_e tier);
-    longint unsigned pool = env.pool_page(host, page);
-    place_t where = model.place_of(pool);
-    case (op)
-      OP_PIN: begin
-        pinned[pool] = 1'b1;
-        pin_count++;
-        if (where.tier != tier) begin
-          if (tier == GX_TIER_FAR) model.on_forced_demotion(host);
-          model.move_page(pool, tier, '1);
-          moved[pool] = 1'b1;
-        end
-      end
-      OP_UNPIN: begin
-        pinned.delete(pool);
-        pin_count--;
-      end
-      OP_DEMOTE: begin
-        if (where.tier != GX_TIER_FAR) begin
-          model.on_forced_demotion(host);
-          model.move_page(pool, GX_TIER_FAR, '1);
-          moved[pool] = 1'b1;
-        end
-      end
-      default: ;
-    endcase
-  endfunction
 
   // Commands one after another on random pages while traffic runs
   task automatic command_stream();
@@ -94,21 +31,7 @@ module gx_test_random;
       longint unsigned page = $urandom_range(COMMAND_PAGES - 1);
       cmd_op_e op = cmd_op_e'($urandom_range(3, 1));
       gx_tier_e tier = gx_tier_e'($urandom_range(3) == 0);
-      cpl_status_e expected = expected_status(op, host, page, tier);
-      cpl_status_e status;
-      env.command(op, env.pool_page(host, page), 0, tier, 0, 0, 0, status);
-      void'(expect_true(
-          status == expected,
-          $sformatf(
-              "%s %s of host %0d page %0d completed %s, expected %s",
-              op.name(),
-              tier == GX_TIER_NEAR ? "near" : "far",
-              host,
-              page,
-              status.name(),
-              expected.name())
-      ));
-      if (status == CPL_DONE) apply_command(op, host, page, tier);
+      book.run(op, host, page, tier, setup);
       env.cycles($urandom_range(400));
     end
     stream_done = 1'b1;
@@ -133,31 +56,10 @@ module gx_test_random;
     note($sformatf("phase %0d drawn", phase));
   endtask
 
-  // Make every moved page unique in memory, then find its frame
-  task automatic learn_moved_pages();
-    foreach (moved[pool]) begin
-      for (int host = 0; host < HOSTS; host++) begin
-        if (pool >= setup.host_pool_base[host] &&
-            pool < setup.host_pool_base[host] + setup.host_pool_pages[host]) begin
-          env.write_page(host, pool - setup.host_pool_base[host]);
-        end
-      end
-    end
-    env.wait_idle(100_000, "writes to moved pages");
-    env.settle();
-    foreach (moved[pool]) begin
-      for (int host = 0; host < HOSTS; host++) begin
-        if (pool >= setup.host_pool_base[host] &&
-            pool < setup.host_pool_base[host] + setup.host_pool_pages[host]) begin
-          env.learn_frame(host, pool - setup.host_pool_base[host], model.place_of(pool).tier);
-        end
-      end
-    end
-  endtask
-
   task automatic run();
     void'($value$plusargs("phase_requests=%d", phase_requests));
     env.cycles(1);
+    book = new(PAGES);
     setup = add_sweep(default_setup(HOSTS, PAGES), HOSTS);
     setup.near_frames = 128;
     for (int host = 0; host < HOSTS; host++) begin
@@ -184,7 +86,7 @@ module gx_test_random;
     end
     for (int channel = 0; channel < TB_CHANNELS; channel++) mem[channel].set_timing(0, 4, 0, 100);
     for (int host = 0; host < HOSTS; host++) host_ctl[host].withhold_percent = 0;
-    learn_moved_pages();
+    book.learn_moved_pages();
     env.check_quiescent("end of test");
     tb.finish_test();
   endtask

@@ -35,25 +35,17 @@ module gx_test_review;
     return 0;
   endfunction
 
-  task automatic expect_status(cpl_status_e status, cpl_status_e expected, string what);
-    void'(expect_true(
-        status == expected,
-        $sformatf(
-            "%s completed %s, expected %s", what, status.name(), expected.name())
-    ));
-  endtask
-
   task automatic pin(int unsigned host, longint unsigned page, gx_tier_e tier,
                      cpl_status_e expected = CPL_DONE);
     cpl_status_e status;
     env.command(OP_PIN, env.pool_page(host, page), 0, tier, 0, 0, 0, status);
-    expect_status(status, expected, $sformatf("PIN of host %0d page %0d", host, page));
+    env.expect_status(status, expected, $sformatf("PIN of host %0d page %0d", host, page));
   endtask
 
   task automatic unpin(int unsigned host, longint unsigned page);
     cpl_status_e status;
     env.command(OP_UNPIN, env.pool_page(host, page), 0, GX_TIER_NEAR, 0, 0, 0, status);
-    expect_status(status, CPL_DONE, "UNPIN");
+    env.expect_status(status, CPL_DONE, "UNPIN");
   endtask
 
   // A table read after the eviction of a dirty line is served from the write-back buffer
@@ -133,7 +125,7 @@ module gx_test_review;
     note($sformatf("held write answered in %0d cycles, bound %0d", latency, bound));
     cover_hit("review.held_write_under_aggressor");
     env.wait_completion(id, 400_000, status);
-    expect_status(status, CPL_DONE, "PIN under the aggressor");
+    env.expect_status(status, CPL_DONE, "PIN under the aggressor");
     host_ctl[aggressor].random_left = 0;
     host_ctl[victim].keep_responses = 1'b0;
     mem[source.channel].clear_rules();
@@ -189,7 +181,7 @@ module gx_test_review;
     ));
     host_ctl[owner].withhold_all = 1'b0;
     env.wait_completion(id, 400_000, status);
-    expect_status(status, CPL_DONE, "PIN of the owner without credits");
+    env.expect_status(status, CPL_DONE, "PIN of the owner without credits");
     mem[first.channel].clear_rules();
     env.wait_idle(200_000, "owner after giving credits");
     env.learn_frame(owner, page, GX_TIER_NEAR);
@@ -209,7 +201,7 @@ module gx_test_review;
       env.read_page(host, page);
     end
     env.wait_completion(id, 400_000, status);
-    expect_status(status, CPL_DONE, "PIN under a write stream");
+    env.expect_status(status, CPL_DONE, "PIN under a write stream");
     env.wait_idle(200_000, "write stream");
     env.learn_frame(host, page, GX_TIER_NEAR);
   endtask
@@ -236,7 +228,7 @@ module gx_test_review;
     env.cycles(400);
     host_ctl[host].read(host_line(host, page, 3));
     env.wait_completion(id, 400_000, status);
-    expect_status(status, CPL_DONE, "PIN of the parked line's page");
+    env.expect_status(status, CPL_DONE, "PIN of the parked line's page");
     env.wait_idle(40_000, "parked requests");
     mem[table_loc.channel].clear_rules();
     env.write_page(host, page);
@@ -260,11 +252,11 @@ module gx_test_review;
     env.push_command(OP_UNPIN, env.pool_page(host, 24), 0, GX_TIER_NEAR, 0, 0, 0, ids[1]);
     env.push_command(OP_DEMOTE, env.pool_page(host, 24), 0, GX_TIER_FAR, 0, 0, 0, ids[2]);
     env.wait_completion(ids[0], 400_000, status);
-    expect_status(status, CPL_DONE, "PIN");
+    env.expect_status(status, CPL_DONE, "PIN");
     env.wait_completion(ids[1], 400_000, status);
-    expect_status(status, CPL_DONE, "UNPIN waiting for the migration");
+    env.expect_status(status, CPL_DONE, "UNPIN waiting for the migration");
     env.wait_completion(ids[2], 400_000, status);
-    expect_status(status, CPL_DONE, "DEMOTE behind the waiting UNPIN");
+    env.expect_status(status, CPL_DONE, "DEMOTE behind the waiting UNPIN");
     model.on_forced_demotion(host);
 
     // A second pin waits for the first migration, then finds the page pinned
@@ -273,11 +265,11 @@ module gx_test_review;
     env.push_command(OP_PIN, env.pool_page(host, 25), 0, GX_TIER_FAR, 0, 0, 0, ids[1]);
     env.push_command(OP_DEMOTE, env.pool_page(host, 25), 0, GX_TIER_FAR, 0, 0, 0, ids[2]);
     env.wait_completion(ids[0], 400_000, status);
-    expect_status(status, CPL_DONE, "first PIN");
+    env.expect_status(status, CPL_DONE, "first PIN");
     env.wait_completion(ids[1], 400_000, status);
-    expect_status(status, CPL_PINNED, "second PIN during the migration");
+    env.expect_status(status, CPL_PINNED, "second PIN during the migration");
     env.wait_completion(ids[2], 400_000, status);
-    expect_status(status, CPL_PINNED, "DEMOTE of the pinned page");
+    env.expect_status(status, CPL_PINNED, "DEMOTE of the pinned page");
     unpin(host, 25);
 
     // A demotion while one of the same page runs is refused
@@ -287,9 +279,9 @@ module gx_test_review;
     env.push_command(OP_DEMOTE, env.pool_page(host, 26), 0, GX_TIER_FAR, 0, 0, 0, ids[0]);
     env.push_command(OP_DEMOTE, env.pool_page(host, 26), 0, GX_TIER_FAR, 0, 0, 0, ids[1]);
     env.wait_completion(ids[1], 400_000, status);
-    expect_status(status, CPL_BUSY, "DEMOTE during a demotion");
+    env.expect_status(status, CPL_BUSY, "DEMOTE during a demotion");
     env.wait_completion(ids[0], 400_000, status);
-    expect_status(status, CPL_DONE, "DEMOTE");
+    env.expect_status(status, CPL_DONE, "DEMOTE");
     model.on_forced_demotion(host);
     mem[first.channel].clear_rules();
     for (int page = 24; page < 27; page++) env.write_page(host, page);
@@ -337,7 +329,7 @@ module gx_test_review;
     env.cycles(1_000);
     env.sweep_remap_cache();
     env.wait_completion(id, 400_000, status);
-    expect_status(status, CPL_DONE, "PIN across two write-backs");
+    env.expect_status(status, CPL_DONE, "PIN across two write-backs");
     env.write_page(host, page);
     env.wait_idle(20_000, "writes after the commit");
     env.sweep_remap_cache();

@@ -24,42 +24,17 @@ module gx_test_sketch;
   localparam int unsigned ACCESS_GAP = 12;
   localparam int unsigned SAMPLE_EPOCH_LOG2 = 17;
   localparam int unsigned DRAWS = 8;
+  localparam longint unsigned ADVANCE_LIMIT = 600_000;
 
   setup_t setup;
   longint unsigned pages[$];
   longint unsigned accesses[$];
   bit candidate[longint unsigned];
-  logic [31:0] epoch_seen;
-  int unsigned advances;
+  gx_tb_epoch_watch epochs = new();
 
   // Outcome of the rule that raises every counter, to show that the stimulus tells the rules apart
   int unsigned other_hist[GX_HIST_BINS];
   bit other_candidate[longint unsigned];
-
-  task automatic sync_epoch();
-    env.reg_read(EPOCH, epoch_seen);
-  endtask
-
-  task automatic poll_epoch();
-    logic [31:0] epoch;
-    int unsigned steps;
-    env.reg_read(EPOCH, epoch);
-    steps = (epoch - epoch_seen) & 32'h3;
-    void'(expect_true(steps <= 1, $sformatf("epoch moved %0d between two reads", steps)));
-    repeat (steps) model.on_epoch_advance();
-    advances += steps;
-    epoch_seen = epoch;
-  endtask
-
-  task automatic wait_advances(int unsigned count, longint unsigned limit = 600_000);
-    int unsigned target = advances + count;
-    longint unsigned start = cycle;
-    while (advances < target && cycle - start < limit) begin
-      poll_epoch();
-      env.cycles(8);
-    end
-    void'(expect_true(advances >= target, $sformatf("no epoch advance in %0d cycles", limit)));
-  endtask
 
   // Raise every counter of the page, with the usual candidate rule
   function automatic void every_counter_rule(longint unsigned list[$]);
@@ -175,7 +150,7 @@ module gx_test_sketch;
     longint unsigned to_near[GX_MAX_HOSTS];
     logic [31:0] free_near;
     logic [31:0] data;
-    int unsigned start_advances = advances;
+    int unsigned start_advances = epochs.advances;
     int unsigned wrong = 0;
     env.cycles(64);
     env.reg_read(FREE_NEAR, free_near);
@@ -217,8 +192,10 @@ module gx_test_sketch;
               ))
       ));
     end
-    poll_epoch();
-    void'(expect_true(advances == start_advances, "histogram readout crossed an epoch advance"));
+    epochs.poll();
+    void'(expect_true(
+        epochs.advances == start_advances, "histogram readout crossed an epoch advance"
+    ));
     if (wrong == 0) pass($sformatf("histograms of %0d hosts as expected", HOSTS));
   endtask
 
@@ -255,7 +232,7 @@ module gx_test_sketch;
     setup = sketch_setup();
     tb.reset_block();
     env.configure(setup);
-    sync_epoch();
+    epochs.sync();
     env.reg_write(SAMPLE_LOG2, 0);
     env.reg_write(POLICY_CTRL, 32'h1 << POLICY_PROMOTE);
 
@@ -264,7 +241,7 @@ module gx_test_sketch;
       host_ctl[HOST].read(host_line(HOST, index * 1024, 0));
     env.wait_idle(20_000, "table warm-up");
     env.reg_write(EPOCH_PERIOD_LOG2, SAMPLE_EPOCH_LOG2);
-    wait_advances(1);
+    epochs.wait_advances(1, ADVANCE_LIMIT);
 
     // The threshold is set about 30 cycles after the advance
     env.cycles(64);
@@ -274,11 +251,13 @@ module gx_test_sketch;
     // Sample every access of the draw within one epoch
     env.reg_read(SAMPLE_DROPS, drops);
     model.track_far = 1'b1;
-    start_advances  = advances;
+    start_advances  = epochs.advances;
     drive();
     model.track_far = 1'b0;
-    poll_epoch();
-    void'(expect_true(advances == start_advances, "colliding accesses crossed an epoch advance"));
+    epochs.poll();
+    void'(expect_true(
+        epochs.advances == start_advances, "colliding accesses crossed an epoch advance"
+    ));
     env.reg_read(SAMPLE_DROPS, drops);
     void'(expect_true(drops == 0, $sformatf("%0d samples dropped", drops)));
     foreach (pages[index]) begin
@@ -302,10 +281,12 @@ module gx_test_sketch;
     model.on_quota(HOST, 0, 64);
     env.reg_poll(host_status(HOST, HOST_NEAR_OCCUPANCY), 32'h3FFF_FFFF, 64,
                  (1 << SAMPLE_EPOCH_LOG2) / 2, "promotion of every candidate", matched);
-    poll_epoch();
-    void'(expect_true(advances == start_advances, "candidate promotions crossed an epoch advance"));
+    epochs.poll();
+    void'(expect_true(
+        epochs.advances == start_advances, "candidate promotions crossed an epoch advance"
+    ));
     env.reg_write(POLICY_CTRL, 0);
-    wait_advances(1);
+    epochs.wait_advances(1, ADVANCE_LIMIT);
     check_histograms();
     env.reg_write(EPOCH_PERIOD_LOG2, setup.epoch_log2);
 

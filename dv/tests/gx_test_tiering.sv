@@ -48,41 +48,14 @@ module gx_test_tiering;
   longint unsigned pinned_near_frame[GX_MAX_HOSTS];
 
   // Epochs seen at EPOCH, which the model's tracker follows
-  logic [31:0] epoch_seen;
-  int unsigned advances;
+  localparam longint unsigned ADVANCE_LIMIT = 400_000;
+  gx_tb_epoch_watch epochs = new();
 
   // Occupancy sampler
   bit sampling;
   bit sampler_done;
   bit traffic_started;
   int unsigned traffic_start;
-
-  // Take EPOCH as it is, after a reset or a configuration
-  task automatic sync_epoch();
-    env.reg_read(EPOCH, epoch_seen);
-  endtask
-
-  // Read EPOCH and count the advances since the last read
-  task automatic poll_epoch();
-    logic [31:0] epoch;
-    int unsigned steps;
-    env.reg_read(EPOCH, epoch);
-    steps = (epoch - epoch_seen) & 32'h3;
-    void'(expect_true(steps <= 1, $sformatf("epoch moved %0d between two reads", steps)));
-    repeat (steps) model.on_epoch_advance();
-    advances += steps;
-    epoch_seen = epoch;
-  endtask
-
-  task automatic wait_advances(int unsigned count, longint unsigned limit = 400_000);
-    int unsigned target = advances + count;
-    longint unsigned start = cycle;
-    while (advances < target && cycle - start < limit) begin
-      if (!sampling) poll_epoch();
-      env.cycles(8);
-    end
-    void'(expect_true(advances >= target, $sformatf("no epoch advance in %0d cycles", limit)));
-  endtask
 
   // Check the quota rules on every host's occupancy while traffic runs, and the budget of a
   // host whose migrations the budget limits
@@ -105,17 +78,17 @@ module gx_test_tiering;
         ));
         if (role[host] == ROLE_SLOW_BUDGET && traffic_started) begin
           void'(expect_true(
-              value <= setup.budget[host] * (advances - traffic_start + 1),
+              value <= setup.budget[host] * (epochs.advances - traffic_start + 1),
               $sformatf(
                   "host %0d holds %0d near pages after %0d epochs of budget %0d",
                   host,
                   value,
-                  advances - traffic_start + 1,
+                  epochs.advances - traffic_start + 1,
                   setup.budget[host])
           ));
         end
       end
-      poll_epoch();
+      epochs.poll();
       env.cycles(SAMPLER_PERIOD);
     end
     sampler_done = 1'b1;
@@ -124,6 +97,7 @@ module gx_test_tiering;
   task automatic start_sampler();
     traffic_started = 1'b0;
     sampling = 1'b1;
+    epochs.polled_elsewhere = 1'b1;
     fork
       sampler();
     join_none
@@ -131,23 +105,8 @@ module gx_test_tiering;
 
   task automatic stop_sampler();
     sampling = 1'b0;
+    epochs.polled_elsewhere = 1'b0;
     wait (sampler_done);
-  endtask
-
-  task automatic expect_command(cmd_op_e op, int unsigned host, longint unsigned page,
-                                gx_tier_e tier, cpl_status_e expected);
-    cpl_status_e status;
-    env.command(op, env.pool_page(host, page), 0, tier, 0, 0, 0, status);
-    void'(expect_true(
-        status == expected,
-        $sformatf(
-            "%s of host %0d page %0d completed %s, expected %s",
-            op.name(),
-            host,
-            page,
-            status.name(),
-            expected.name())
-    ));
   endtask
 
   task automatic quota(int unsigned host, longint unsigned reserve_value,
@@ -247,7 +206,8 @@ module gx_test_tiering;
   endtask
 
   function automatic bit same_epoch(int unsigned start_advances, string what);
-    return expect_true(advances == start_advances, $sformatf("%s crossed an epoch advance", what));
+    return expect_true(epochs.advances == start_advances,
+                       $sformatf("%s crossed an epoch advance", what));
   endfunction
 
   // Read SAMPLE_DROPS to clear it, ahead of traffic that must drop nothing
@@ -268,7 +228,7 @@ module gx_test_tiering;
     longint unsigned to_near[GX_MAX_HOSTS];
     logic [31:0] free_near;
     logic [31:0] data;
-    int unsigned start_advances = advances;
+    int unsigned start_advances = epochs.advances;
     int unsigned wrong = 0;
     env.cycles(64);
     env.reg_read(FREE_NEAR, free_near);
@@ -310,7 +270,7 @@ module gx_test_tiering;
               ))
       ));
     end
-    poll_epoch();
+    epochs.poll();
     void'(same_epoch(start_advances, {what, ": histogram readout"}));
     if (wrong == 0) pass($sformatf("%s: histograms of %0d hosts as expected", what, HOSTS));
   endtask
@@ -321,10 +281,10 @@ module gx_test_tiering;
     int unsigned start_advances;
     draw_counts(accesses);
     clear_drops();
-    start_advances = advances;
+    start_advances = epochs.advances;
     note($sformatf("%s: %0d far accesses in one epoch", what, accesses.size()));
     drive(accesses, 0, 1'b1, what);
-    poll_epoch();
+    epochs.poll();
     void'(same_epoch(start_advances, what));
     expect_no_drops(what);
   endtask
@@ -364,7 +324,7 @@ module gx_test_tiering;
     end
     env.configure(setup);
     model.preload_pages(0, 0, HOSTS * EXACT_PAGES);
-    sync_epoch();
+    epochs.sync();
     env.reg_write(SAMPLE_LOG2, 0);
     env.reg_write(POLICY_CTRL, 0);
 
@@ -378,31 +338,31 @@ module gx_test_tiering;
 
     // Counts of two epochs in a row, then an epoch without far accesses
     warm_table(EXACT_PAGES);
-    wait_advances(1);
+    epochs.wait_advances(1, ADVANCE_LIMIT);
     model.track_far = 1'b1;
     counted_epoch("first counts");
-    wait_advances(1);
+    epochs.wait_advances(1, ADVANCE_LIMIT);
     check_histograms("first counts");
     counted_epoch("second counts");
-    wait_advances(1);
+    epochs.wait_advances(1, ADVANCE_LIMIT);
     check_histograms("second counts");
     cover_hit("tracker.histogram_exact");
-    wait_advances(1);
+    epochs.wait_advances(1, ADVANCE_LIMIT);
     check_histograms("epoch without far accesses");
 
     // One page read 700 times at one sample in four gives an estimate in [128, 255]
     model.track_far = 1'b0;
     env.reg_write(SAMPLE_LOG2, 2);
-    wait_advances(1);
+    epochs.wait_advances(1, ADVANCE_LIMIT);
     accesses.delete();
     repeat (700) accesses.push_back('{0, 64'd1});
     clear_drops();
-    start_advances = advances;
+    start_advances = epochs.advances;
     drive(accesses, 2, 1'b0, "sampled reads");
-    poll_epoch();
+    epochs.poll();
     void'(same_epoch(start_advances, "sampled reads"));
     expect_no_drops("sampled reads");
-    wait_advances(1);
+    epochs.wait_advances(1, ADVANCE_LIMIT);
     env.cycles(64);
     for (int bin = 0; bin < GX_HIST_BINS; bin++) begin
       env.reg_read(hist_reg(0, bin), data);
@@ -421,7 +381,7 @@ module gx_test_tiering;
     env.reg_write(POLICY_CTRL, 32'h1 << POLICY_PROMOTE);
     env.reg_write(EPOCH_PERIOD_LOG2, CANDIDATE_EPOCH_LOG2);
     warm_table(EXACT_PAGES);
-    wait_advances(1);
+    epochs.wait_advances(1, ADVANCE_LIMIT);
     model.track_far = 1'b1;
     env.reg_read(host_threshold(last), data);
     void'(expect_true(data == 0, $sformatf("threshold %0d after an epoch of warm-up reads", data)));
@@ -433,9 +393,9 @@ module gx_test_tiering;
     repeat (2) accesses.push_back('{last, 64'd64});
     repeat (3) accesses.push_back('{last, 64'd65});
     clear_drops();
-    start_advances = advances;
+    start_advances = epochs.advances;
     drive(accesses, 0, 1'b1, "candidate samples");
-    poll_epoch();
+    epochs.poll();
     void'(same_epoch(start_advances, "candidate samples"));
     expect_no_drops("candidate samples");
     void'(expect_true(model.tied_replacements == 0, "candidate stimulus replaced among ties"));
@@ -447,7 +407,7 @@ module gx_test_tiering;
     quota(last, 0, 64, 64);
     env.reg_poll(host_status(last, HOST_NEAR_OCCUPANCY), 32'h3FFF_FFFF, 64,
                  (1 << CANDIDATE_EPOCH_LOG2) - 8_192, "promotion of every candidate", matched);
-    poll_epoch();
+    epochs.poll();
     void'(same_epoch(start_advances, "candidate promotions"));
     env.reg_write(POLICY_CTRL, 0);
     env.reg_write(EPOCH_PERIOD_LOG2, setup.epoch_log2);
@@ -593,27 +553,27 @@ module gx_test_tiering;
     tb.reset_block();
     env.configure(setup);
     model.preload_pages(0, 0, HOSTS * PROMOTE_PAGES);
-    sync_epoch();
+    epochs.sync();
 
     // Pin a near page at the cap, and a hot page to far
     for (int host = 0; host < HOSTS; host++) begin
       if (role[host] == ROLE_NO_HEADROOM) begin
-        expect_command(OP_PIN, host, 0, GX_TIER_NEAR, CPL_DONE);
+        env.page_command(OP_PIN, host, 0, GX_TIER_NEAR, CPL_DONE);
         env.learn_frame(host, 0, GX_TIER_NEAR);
         pinned_near_frame[host] = model.place_of(env.pool_page(host, 0)).frame;
       end
-      if (role[host] == ROLE_PINNED) expect_command(OP_PIN, host, 2, GX_TIER_FAR, CPL_DONE);
+      if (role[host] == ROLE_PINNED) env.page_command(OP_PIN, host, 2, GX_TIER_FAR, CPL_DONE);
     end
 
     // Hot traffic from an epoch start, with the policy on
     start_sampler();
     env.reg_write(POLICY_CTRL, 32'h1 << POLICY_PROMOTE);
-    wait_advances(1);
-    traffic_start   = advances;
+    epochs.wait_advances(1, ADVANCE_LIMIT);
+    traffic_start   = epochs.advances;
     traffic_started = 1'b1;
     hot_traffic(2_400);
     env.wait_idle(400_000, "hot traffic");
-    wait_advances(1);
+    epochs.wait_advances(1, ADVANCE_LIMIT);
     env.reg_write(POLICY_CTRL, 0);
     wait_migrations_done("promotion round");
     stop_sampler();
@@ -713,13 +673,13 @@ module gx_test_tiering;
     tb.reset_block();
     env.configure(setup);
     model.preload_pages(0, 0, HOSTS * SWAP_PAGES);
-    sync_epoch();
+    epochs.sync();
 
     // Near pages that no request touches, found by their initial content
     for (int host = 0; host < HOSTS; host++) begin
       for (int index = 0; index < cold_pages[host].size(); index++) begin
-        expect_command(OP_PIN, host, cold_pages[host][index], GX_TIER_NEAR, CPL_DONE);
-        expect_command(OP_UNPIN, host, cold_pages[host][index], GX_TIER_NEAR, CPL_DONE);
+        env.page_command(OP_PIN, host, cold_pages[host][index], GX_TIER_NEAR, CPL_DONE);
+        env.page_command(OP_UNPIN, host, cold_pages[host][index], GX_TIER_NEAR, CPL_DONE);
       end
     end
     env.settle();
@@ -734,12 +694,12 @@ module gx_test_tiering;
     env.reg_write(SCAN_INTERVAL, 32);
     env.cycles(4_000);
     env.reg_write(POLICY_CTRL, 32'h1 << POLICY_PROMOTE | 32'h1 << POLICY_SWAP);
-    wait_advances(1);
+    epochs.wait_advances(1, ADVANCE_LIMIT);
     traffic_started = 1'b1;
-    traffic_start   = advances;
+    traffic_start   = epochs.advances;
     hot_traffic(1_600);
     env.wait_idle(400_000, "hot traffic");
-    wait_advances(1);
+    epochs.wait_advances(1, ADVANCE_LIMIT);
     env.reg_write(POLICY_CTRL, 0);
     env.reg_write(SCAN_INTERVAL, 0);
     wait_migrations_done("swap round");
