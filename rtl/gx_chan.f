@@ -4,6 +4,7 @@ rtl/gx_share_limiter.sv
 rtl/gx_chan_select.sv
 rtl/gx_chan_heads.sv
 rtl/gx_chan_pool.sv
+rtl/gx_chan_tracker_cpl.sv
 rtl/gx_chan_tracker.sv
 rtl/gx_chan_class.sv
 rtl/gx_chan_axi.sv
