@@ -80,11 +80,8 @@ module gx_chan_class
     output gx_cres_t cres
 );
 
-  localparam int unsigned PORTS = CFG.banks + 2;
   localparam int unsigned HOSTS = CFG.hosts;
-  localparam int unsigned TABLE_QUEUE_DEPTH = 2;
   localparam int unsigned MIGRATE_PORT = CFG.banks;
-  localparam int unsigned PORT_W = $clog2(PORTS);
   localparam int unsigned HOST_W = gx_log2(CFG.hosts);
   localparam int unsigned TRACKER_W = gx_log2(CFG.trackers);
   localparam int unsigned TABLE = CFG.table_trackers;
@@ -93,9 +90,6 @@ module gx_chan_class
   localparam int unsigned POOL = CFG.trackers - CLASS;
   localparam int unsigned CLASS_W = gx_log2(CLASS);
   localparam int unsigned BORROW_W = gx_log2(POOL);
-  localparam int unsigned BORROW_GROUP = 16;
-  localparam int unsigned BORROW_GROUP_W = 4;
-  localparam int unsigned BORROW_GROUPS = (POOL + BORROW_GROUP - 1) / BORROW_GROUP;
   localparam int unsigned SOURCE_W = GX_SOURCE_W - 2;
   localparam int unsigned SLOT_INDEX_W = gx_log2(CFG.slots);
   localparam int unsigned STARVE_W = 4;
@@ -112,22 +106,6 @@ module gx_chan_class
     gx_src_unit_e unit;
     logic [SOURCE_W-1:0] source;
   } class_info_t;
-
-  typedef struct packed {
-    gx_ckind_e kind;
-    logic [GX_CADDR_W-1:0] caddr;
-    gx_src_unit_e unit;
-    logic [SOURCE_W-1:0] source;
-    logic charge_valid;
-    logic [GX_HOST_W-1:0] charge_host;
-  } port_request_t;
-
-  typedef struct packed {
-    gx_ckind_e kind;
-    logic [GX_CADDR_W-1:0] caddr;
-    gx_src_unit_e unit;
-    logic [SOURCE_W-1:0] source;
-  } table_read_t;
 
   typedef enum logic {
     GROUP_TABLE = 1'b0,
@@ -152,10 +130,6 @@ module gx_chan_class
   logic [GX_SLOT_W-1:0] drop_slot;
   logic [GX_LINE_W-1:0] drop_line;
   logic [STARVE_W-1:0] starve_count;
-  class_info_t borrow_info[POOL];
-  logic [POOL-1:0] borrow_b_done;
-  logic [POOL-1:0] borrow_b_failed;
-  logic [2**BORROW_W-1:0] borrow_b_failed_lookup;
 
   logic read_allow;
   logic write_allow;
@@ -166,20 +140,8 @@ module gx_chan_class
   logic token_aborted;
   logic token_drop;
 
-  logic [PORTS-1:0] table_port;
-  logic [PORTS-1:0] table_read_request;
-  logic [PORTS-1:0] queue_request;
-  logic [PORTS-1:0] list_read_request;
-  logic [PORTS-1:0] queue_grant;
-  logic [PORT_W-1:0] queue_port;
-  logic queue_port_valid;
-  logic [HOST_W-1:0] queue_port_host;
-  logic [HOSTS-1:0] queue_room;
-  logic [HOSTS-1:0] queue_push;
   logic [HOSTS-1:0] queue_valid;
   logic [HOSTS-1:0] queue_pop;
-  table_read_t [HOSTS-1:0] queue_head;
-  table_read_t queue_in;
   logic [HOST_W-1:0] token_host;
   logic [HOSTS-1:0] host_table;
   logic [HOSTS-1:0] host_copy;
@@ -191,16 +153,19 @@ module gx_chan_class
   logic host_pick_valid;
   logic host_pick_copy;
   logic [HOST_W-1:0] copy_write_host;
-  logic [PORTS-1:0] table_write_request;
-  logic [PORTS-1:0] read_grant;
-  logic [PORT_W-1:0] read_port;
-  logic read_port_valid;
-  logic [PORTS-1:0] write_grant;
-  table_read_t read_request;
-  port_request_t write_request;
-  logic [GX_DATA_W-1:0] write_port_data;
-  logic [PORT_W-1:0] write_port;
-  logic write_port_valid;
+  logic list_valid;
+  gx_ckind_e port_read_kind;
+  logic [GX_CADDR_W-1:0] port_read_caddr;
+  gx_src_unit_e port_read_unit;
+  logic [SOURCE_W-1:0] port_read_source;
+  logic port_write_valid;
+  gx_ckind_e port_write_kind;
+  logic [GX_CADDR_W-1:0] port_write_caddr;
+  gx_src_unit_e port_write_unit;
+  logic [SOURCE_W-1:0] port_write_source;
+  logic port_write_charge_valid;
+  logic [HOST_W-1:0] port_write_charge_host;
+  logic [GX_DATA_W-1:0] port_write_data;
 
   logic table_any;
   logic table_two;
@@ -241,11 +206,14 @@ module gx_chan_class
   logic send_drop;
   logic borrow_b_any;
   logic [BORROW_W-1:0] borrow_b_pick;
-  logic [POOL-1:0] borrow_b_left;
-  logic [BORROW_GROUPS-1:0] borrow_group_any;
-  logic [BORROW_GROUPS-1:0][BORROW_GROUP_W-1:0] borrow_group_pick;
-  logic [BORROW_W-1:0] borrow_b_next;
   logic send_borrow_b;
+  gx_ckind_e borrow_r_kind;
+  gx_src_unit_e borrow_r_unit;
+  logic [SOURCE_W-1:0] borrow_r_source;
+  gx_ckind_e borrow_b_kind;
+  gx_src_unit_e borrow_b_unit;
+  logic [SOURCE_W-1:0] borrow_b_source;
+  logic borrow_b_failed;
 
   if (TABLE < 1 || COPY < 1) begin : g_class_check
     $error("gx_chan_class: both class groups need trackers");
@@ -294,136 +262,41 @@ module gx_chan_class
   assign token_drop = token_valid && token_aborted && !drop_valid;
   assign copy_read_request = token_valid && !token_aborted;
 
-  // Find table and list requests
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      table_port[p] = NEAR && (p != MIGRATE_PORT);
-      table_read_request[p] = table_port[p] && creq_valid[p]
-          && (creq[p].kind == GX_CLS_TABLE_READ || creq[p].kind == GX_CLS_LIST_READ);
-      table_write_request[p] = table_port[p] && creq_valid[p]
-          && (creq[p].kind == GX_CLS_TABLE_WRITE || creq[p].kind == GX_CLS_LIST_WRITE);
-    end
-  end
+  // Take table, list and copy-write requests from the class ports
+  gx_chan_class_ports #(
+      .CFG (CFG),
+      .NEAR(NEAR)
+  ) u_ports (
+      .clk(clk),
+      .rst_n(rst_n),
+      .creq_valid(creq_valid),
+      .creq_ready(creq_ready),
+      .creq(creq),
+      .creq_host_ready(creq_host_ready),
+      .queue_valid(queue_valid),
+      .queue_pop(queue_pop),
+      .list_pick(read_pick_list),
+      .host_pick(host_pick),
+      .list_valid(list_valid),
+      .list_take(read_issue && read_pick_list),
+      .read_kind(port_read_kind),
+      .read_caddr(port_read_caddr),
+      .read_unit(port_read_unit),
+      .read_source(port_read_source),
+      .write_valid(port_write_valid),
+      .write_take(write_issue && write_pick_table),
+      .write_kind(port_write_kind),
+      .write_caddr(port_write_caddr),
+      .write_unit(port_write_unit),
+      .write_source(port_write_source),
+      .write_charge_valid(port_write_charge_valid),
+      .write_charge_host(port_write_charge_host),
+      .write_data(port_write_data),
+      .copy_write_take(write_issue && write_pick_copy)
+  );
 
   assign copy_write_request = creq_valid[MIGRATE_PORT]
       && creq[MIGRATE_PORT].kind == GX_CLS_COPY_WRITE;
-
-  // Split reads charged to a host from list reads
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      queue_request[p] = table_read_request[p] && creq[p].charge_valid
-          && queue_room[HOST_W'(creq[p].charge_host)];
-      list_read_request[p] = table_read_request[p] && !creq[p].charge_valid;
-    end
-  end
-
-  assign creq_host_ready = queue_room;
-
-  // Move one charged table read a cycle into its host's queue
-  gx_rr_arb #(
-      .N(PORTS)
-  ) u_queue_port_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(queue_request),
-      .advance(queue_port_valid),
-      .grant(queue_grant),
-      .grant_index(queue_port),
-      .grant_valid(queue_port_valid)
-  );
-
-  always_comb begin
-    queue_in = '0;
-    queue_port_host = '0;
-    for (int p = 0; p < PORTS; p++) begin
-      if (queue_port == PORT_W'(p)) begin
-        queue_in = '{
-            kind: creq[p].kind,
-            caddr: creq[p].caddr,
-            unit: creq[p].unit,
-            source: creq[p].source
-        };
-        queue_port_host = HOST_W'(creq[p].charge_host);
-      end
-    end
-    for (int h = 0; h < HOSTS; h++) begin
-      queue_push[h] = queue_port_valid && queue_port_host == HOST_W'(h);
-    end
-  end
-
-  for (genvar h = 0; h < HOSTS; h++) begin : g_table_queue
-    gx_fifo #(
-        .T(table_read_t),
-        .DEPTH(TABLE_QUEUE_DEPTH)
-    ) u_queue (
-        .clk(clk),
-        .rst_n(rst_n),
-        .push_valid(queue_push[h]),
-        .push_ready(queue_room[h]),
-        .push_data(queue_in),
-        .pop_valid(queue_valid[h]),
-        .pop_ready(queue_pop[h]),
-        .pop_data(queue_head[h]),
-        // verilator lint_off PINCONNECTEMPTY
-        .count()
-        // verilator lint_on PINCONNECTEMPTY
-    );
-  end
-
-  // Select the granted port requests
-  always_comb begin
-    read_request = '0;
-    write_request = '0;
-    write_port_data = '0;
-    if (!read_pick_list) begin
-      read_request = queue_head[host_pick];
-    end
-    for (int p = 0; p < PORTS; p++) begin
-      if (read_port == PORT_W'(p) && read_pick_list) begin
-        read_request = '{
-            kind: creq[p].kind,
-            caddr: creq[p].caddr,
-            unit: creq[p].unit,
-            source: creq[p].source
-        };
-      end
-      if (write_port == PORT_W'(p)) begin
-        write_request = '{
-            kind: creq[p].kind,
-            caddr: creq[p].caddr,
-            unit: creq[p].unit,
-            source: creq[p].source,
-            charge_valid: creq[p].charge_valid,
-            charge_host: creq[p].charge_host
-        };
-        write_port_data = creq[p].data;
-      end
-    end
-  end
-
-  gx_rr_arb #(
-      .N(PORTS)
-  ) u_read_port_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(list_read_request),
-      .advance(read_issue && read_pick_list),
-      .grant(read_grant),
-      .grant_index(read_port),
-      .grant_valid(read_port_valid)
-  );
-
-  gx_rr_arb #(
-      .N(PORTS)
-  ) u_write_port_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(table_write_request),
-      .advance(write_issue && write_pick_table),
-      .grant(write_grant),
-      .grant_index(write_port),
-      .grant_valid(write_port_valid)
-  );
 
   // Find free class trackers, lowest for reads and highest for writes
   always_comb begin
@@ -500,7 +373,7 @@ module gx_chan_class
   // since read data takes the broadcast first.
   assign read_gate = read_allow && !pending_read && ar_room && (starve_count != STARVE_LIMIT);
   assign copy_read_ok = copy_read_request && (copy_any || pool_read_ok);
-  assign list_read_ok = read_port_valid && table_any;
+  assign list_read_ok = list_valid && table_any;
   assign read_pick_host = host_pick_valid && (!list_read_ok || last_read_source == SOURCE_LIST);
   assign read_pick_list = list_read_ok && !read_pick_host;
   assign read_pick_copy = read_pick_host && host_pick_copy;
@@ -510,7 +383,7 @@ module gx_chan_class
   assign read_on_pool = read_pick_copy && !copy_any;
   assign read_borrow = read_issue && read_on_pool;
   assign read_tracker = read_on_pool ? pool_read_tracker : TRACKER_W'(POOL) + TRACKER_W'(read_class);
-  assign read_caddr = read_pick_copy ? token_head.caddr : read_request.caddr;
+  assign read_caddr = read_pick_copy ? token_head.caddr : port_read_caddr;
   assign token_pop = (read_issue && read_pick_copy) || token_drop;
 
   always_comb begin
@@ -526,7 +399,7 @@ module gx_chan_class
   // Reads take the lowest free tracker of a group and writes the highest, so
   // a write shares a group with a read only when two are free.
   assign write_gate = write_allow && !pending_write && aw_room && w_room;
-  assign table_write_ok = write_port_valid
+  assign table_write_ok = port_write_valid
       && (read_issue && read_pick_table ? table_two : table_any);
   assign copy_write_own = read_issue && read_pick_copy ? copy_two : copy_any;
   assign copy_write_ok = copy_write_request && (copy_write_own || pool_write_ok);
@@ -538,23 +411,13 @@ module gx_chan_class
   assign write_borrow = write_issue && write_on_pool;
   assign write_tracker = write_on_pool ? pool_write_tracker
       : TRACKER_W'(POOL) + TRACKER_W'(write_class);
-  assign write_caddr = write_pick_copy ? creq[MIGRATE_PORT].caddr : write_request.caddr;
-  assign write_data = write_pick_copy ? creq[MIGRATE_PORT].data : write_port_data;
+  assign write_caddr = write_pick_copy ? creq[MIGRATE_PORT].caddr : port_write_caddr;
+  assign write_data = write_pick_copy ? creq[MIGRATE_PORT].data : port_write_data;
 
   // Charge copy writes to the host of their page
   assign copy_write_host = slot_host[SLOT_INDEX_W'(creq[MIGRATE_PORT].source[GX_LINE_W+:GX_SLOT_W])];
-  assign write_charge_valid = write_issue && (write_pick_copy || write_request.charge_valid);
-  assign write_charge_host = write_pick_copy ? copy_write_host : HOST_W'(write_request.charge_host);
-
-  // Accept the granted port requests
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      creq_ready[p] = (queue_port_valid && queue_port == PORT_W'(p))
-          || (read_issue && read_pick_list && read_port == PORT_W'(p))
-          || (write_issue && write_pick_table && write_port == PORT_W'(p))
-          || (write_issue && write_pick_copy && p == MIGRATE_PORT);
-    end
-  end
+  assign write_charge_valid = write_issue && (write_pick_copy || port_write_charge_valid);
+  assign write_charge_host = write_pick_copy ? copy_write_host : port_write_charge_host;
 
   // Pick the response to broadcast
   assign r_class = CLASS_W'(r_id - TRACKER_W'(POOL));
@@ -569,42 +432,35 @@ module gx_chan_class
     end
   end
 
-  // Pick the next borrowed write response a cycle ahead
-  // A priority search over every pool tracker and the response fields behind
-  // it do not fit one cycle, so the pick is registered. The response being
-  // sent is left out of the search, and one found this cycle waits a cycle.
-  always_comb begin
-    borrow_b_left = borrow_b_done;
-    if (send_borrow_b) begin
-      borrow_b_left[borrow_b_pick] = 1'b0;
-    end
-    for (int g = 0; g < BORROW_GROUPS; g++) begin
-      borrow_group_any[g]  = 1'b0;
-      borrow_group_pick[g] = '0;
-      for (int i = BORROW_GROUP - 1; i >= 0; i--) begin
-        if (g * BORROW_GROUP + i < POOL && borrow_b_left[g*BORROW_GROUP+i]) begin
-          borrow_group_any[g]  = 1'b1;
-          borrow_group_pick[g] = BORROW_GROUP_W'(i);
-        end
-      end
-    end
-    borrow_b_next = '0;
-    for (int g = BORROW_GROUPS - 1; g >= 0; g--) begin
-      if (borrow_group_any[g]) begin
-        borrow_b_next = BORROW_W'(g * BORROW_GROUP + int'(borrow_group_pick[g]));
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      borrow_b_any  <= 1'b0;
-      borrow_b_pick <= '0;
-    end else begin
-      borrow_b_any  <= (borrow_b_left != '0);
-      borrow_b_pick <= borrow_b_next;
-    end
-  end
+  // Keep the records of copies on pool trackers
+  gx_chan_class_borrow #(
+      .CFG(CFG)
+  ) u_borrow (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_borrow(read_borrow),
+      .read_tracker(pool_read_tracker),
+      .read_source(SOURCE_W'({token_head.slot, token_head.line})),
+      .write_borrow(write_borrow),
+      .write_tracker(pool_write_tracker),
+      .write_kind(creq[MIGRATE_PORT].kind),
+      .write_unit(creq[MIGRATE_PORT].unit),
+      .write_source(creq[MIGRATE_PORT].source),
+      .r_id(r_id),
+      .r_kind(borrow_r_kind),
+      .r_unit(borrow_r_unit),
+      .r_source(borrow_r_source),
+      .b_valid(b_valid && b_borrowed),
+      .b_id(b_id),
+      .b_error(b_error),
+      .b_pending(borrow_b_any),
+      .b_pick(borrow_b_pick),
+      .b_send(send_borrow_b),
+      .b_kind(borrow_b_kind),
+      .b_unit(borrow_b_unit),
+      .b_source(borrow_b_source),
+      .b_failed(borrow_b_failed)
+  );
 
   assign b_any = (b_done != '0);
   assign send_r = r_valid;
@@ -622,8 +478,6 @@ module gx_chan_class
       class_free <= '1;
       b_done <= '0;
       b_failed <= '0;
-      borrow_b_done <= '0;
-      borrow_b_failed <= '0;
       pending_read <= 1'b0;
       pending_write <= 1'b0;
       last_host_group <= GROUP_TABLE;
@@ -648,15 +502,6 @@ module gx_chan_class
           b_failed[c] <= b_error;
         end else if (send_b && b_pick == CLASS_W'(c)) begin
           b_done[c] <= 1'b0;
-        end
-      end
-
-      for (int t = 0; t < POOL; t++) begin
-        if (b_valid && b_borrowed && b_id == TRACKER_W'(t)) begin
-          borrow_b_done[t]   <= 1'b1;
-          borrow_b_failed[t] <= b_error;
-        end else if (send_borrow_b && borrow_b_pick == BORROW_W'(t)) begin
-          borrow_b_done[t] <= 1'b0;
         end
       end
 
@@ -696,21 +541,6 @@ module gx_chan_class
   end
 
   always_ff @(posedge clk) begin
-    for (int t = 0; t < POOL; t++) begin
-      if (read_borrow && pool_read_tracker == TRACKER_W'(t)) begin
-        borrow_info[t] <= '{
-            kind: GX_CLS_COPY_READ,
-            unit: GX_SRC_MIGRATE,
-            source: SOURCE_W'({token_head.slot, token_head.line})
-        };
-      end else if (write_borrow && pool_write_tracker == TRACKER_W'(t)) begin
-        borrow_info[t] <= '{
-            kind: creq[MIGRATE_PORT].kind,
-            unit: creq[MIGRATE_PORT].unit,
-            source: creq[MIGRATE_PORT].source
-        };
-      end
-    end
     for (int c = 0; c < CLASS; c++) begin
       if (read_issue && !read_on_pool && read_class == CLASS_W'(c)) begin
         if (read_pick_copy) begin
@@ -721,9 +551,9 @@ module gx_chan_class
           };
         end else begin
           class_info[c] <= '{
-              kind: read_request.kind,
-              unit: read_request.unit,
-              source: read_request.source
+              kind: port_read_kind,
+              unit: port_read_unit,
+              source: port_read_source
           };
         end
       end else if (write_issue && !write_on_pool && write_class == CLASS_W'(c)) begin
@@ -735,17 +565,14 @@ module gx_chan_class
           };
         end else begin
           class_info[c] <= '{
-              kind: write_request.kind,
-              unit: write_request.unit,
-              source: write_request.source
+              kind: port_write_kind,
+              unit: port_write_unit,
+              source: port_write_source
           };
         end
       end
     end
   end
-
-  // Pad the failure marks to the index range
-  assign borrow_b_failed_lookup = (2 ** BORROW_W)'(borrow_b_failed);
 
   // Broadcast the response
   always_ff @(posedge clk or negedge rst_n) begin
@@ -755,9 +582,9 @@ module gx_chan_class
     end else begin
       cres_valid <= send_r || send_b || send_borrow_b || send_drop;
       if (send_r && r_borrowed) begin
-        cres.kind   <= borrow_info[BORROW_W'(r_id)].kind;
-        cres.unit   <= borrow_info[BORROW_W'(r_id)].unit;
-        cres.source <= borrow_info[BORROW_W'(r_id)].source;
+        cres.kind   <= borrow_r_kind;
+        cres.unit   <= borrow_r_unit;
+        cres.source <= borrow_r_source;
         cres.status <= r_error ? GX_CRES_ERROR : GX_CRES_OKAY;
         cres.data   <= r_data;
       end else if (send_r) begin
@@ -773,10 +600,10 @@ module gx_chan_class
         cres.status <= b_failed[b_pick] ? GX_CRES_ERROR : GX_CRES_OKAY;
         cres.data   <= '0;
       end else if (send_borrow_b) begin
-        cres.kind   <= borrow_info[borrow_b_pick].kind;
-        cres.unit   <= borrow_info[borrow_b_pick].unit;
-        cres.source <= borrow_info[borrow_b_pick].source;
-        cres.status <= borrow_b_failed_lookup[borrow_b_pick] ? GX_CRES_ERROR : GX_CRES_OKAY;
+        cres.kind   <= borrow_b_kind;
+        cres.unit   <= borrow_b_unit;
+        cres.source <= borrow_b_source;
+        cres.status <= borrow_b_failed ? GX_CRES_ERROR : GX_CRES_OKAY;
         cres.data   <= '0;
       end else if (send_drop) begin
         cres.kind   <= GX_CLS_COPY_READ;
@@ -789,10 +616,6 @@ module gx_chan_class
   end
 
 `ifndef SYNTHESIS
-  a_borrow_pick_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    borrow_b_any |-> 32'(borrow_b_pick) < POOL && borrow_b_done[borrow_b_pick]);
-
   a_token_room :
   assert property (@(posedge clk) disable iff (!rst_n) token_push |-> token_ready);
 
@@ -817,10 +640,6 @@ module gx_chan_class
   a_borrow_r :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid && r_borrowed |-> 32'(r_id) < POOL);
 
-  a_borrow_b_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    b_valid && b_borrowed |-> 32'(b_id) < POOL && !borrow_b_done[BORROW_W'(b_id)]);
-
   a_r_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
     r_valid && !r_borrowed |-> 32'(r_id) >= POOL && 32'(r_id) < CFG.trackers
@@ -837,50 +656,17 @@ module gx_chan_class
   a_transfer_pending_write :
   assert property (@(posedge clk) disable iff (!rst_n) aw_transfer |-> pending_write);
 
-  a_read_port_granted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    read_issue && read_pick_list |-> read_grant[read_port]);
-
   a_host_tier_first :
   assert property (@(posedge clk) disable iff (!rst_n)
     read_issue && read_pick_host && host_upper != '0 |-> in_rate[host_pick]);
 
-  a_queue_port_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_port_valid |-> queue_grant[queue_port]);
-
   a_host_granted :
   assert property (@(posedge clk) disable iff (!rst_n) host_pick_valid |-> host_grant[host_pick]);
-
-  a_queue_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (queue_push & ~queue_room) == '0);
-
-  a_write_port_granted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    write_issue && write_pick_table |-> write_grant[write_port]);
 
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {creq_valid, token_push, ar_transfer, aw_transfer, r_valid, b_valid}
   ));
 `endif
-
-  for (genvar p = 0; p < PORTS; p++) begin : g_port_checks
-`ifndef SYNTHESIS
-    a_creq_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      creq_valid[p] && !creq_ready[p] && !(table_read_request[p] && creq[p].charge_valid
-          && !queue_room[HOST_W'(creq[p].charge_host)]) |=> creq_valid[p] && $stable(
-        creq[p]
-    ));
-`endif
-  end
-
-  if (!NEAR) begin : g_far_ports
-`ifndef SYNTHESIS
-    a_far_no_table_traffic :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (creq_valid & ~(PORTS'(1) << MIGRATE_PORT)) == '0);
-`endif
-  end
 
 endmodule
