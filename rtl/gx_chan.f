@@ -10,4 +10,5 @@ rtl/gx_chan_class_ports.sv
 rtl/gx_chan_class_borrow.sv
 rtl/gx_chan_class.sv
 rtl/gx_chan_axi.sv
+rtl/gx_chan_issue.sv
 rtl/gx_chan.sv

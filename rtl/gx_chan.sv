@@ -63,7 +63,6 @@ module gx_chan
   localparam int unsigned POOL = CFG.trackers - CFG.table_trackers - CFG.copy_trackers;
   localparam int unsigned HASH_W = 12;
   localparam int unsigned TOKEN_COUNT_W = $clog2(CFG.class_depth + 1);
-  localparam int unsigned OWED_W = $clog2(CFG.xq_depth + 1);
 
   if (TRACKER_W > GX_AXI_ID_W) begin : g_id_check
     $error("gx_chan: tracker index does not fit the AXI ID");
@@ -83,7 +82,6 @@ module gx_chan
   logic [QUEUES-1:0][HASH_W-1:0] write_cand_hash;
   logic [QUEUES-1:0] queue_pop;
   logic [QUEUES-1:0] queue_pop_next;
-  logic [QUEUES-1:0][OWED_W-1:0] release_owed;
   logic [QUEUES-1:0] read_cand_valid;
   gx_xreq_t [QUEUES-1:0] read_cand_entry;
   logic [QUEUES-1:0] read_cand_position;
@@ -117,10 +115,8 @@ module gx_chan
   logic read_position;
   logic [HASH_W-1:0] read_pick_hash;
   gx_xreq_t read_entry;
-  logic read_charged;
   logic [HASH_W-1:0] read_hash;
   logic [HOST_W-1:0] read_host;
-  logic read_is_token;
   logic read_conflict;
   logic [TRACKER_W-1:0] read_conflict_tracker;
   logic read_ok;
@@ -131,7 +127,6 @@ module gx_chan
   logic read_move;
   logic read_issue;
   logic read_cancel;
-  logic read_done;
   logic read_load;
   logic [HOSTS-1:0] read_refund;
   logic [HOSTS-1:0] read_charge;
@@ -149,14 +144,8 @@ module gx_chan
   logic [HASH_W-1:0] write_pick_hash;
   gx_xreq_t write_entry;
   logic write_drop;
-  logic write_charged;
   logic [HASH_W-1:0] write_hash;
   logic [HOST_W-1:0] write_host;
-  logic [HOSTS-1:0] write_host_onehot;
-  logic write_granted;
-  logic wdb_request;
-  logic [GX_HOST_W-1:0] wdb_host;
-  logic [GX_WDB_W-1:0] wdb_index;
   logic write_conflict;
   logic [TRACKER_W-1:0] write_conflict_tracker;
   logic write_ok;
@@ -164,7 +153,6 @@ module gx_chan
   logic [POOL-1:0] write_tracker_onehot;
   logic write_ready;
   logic write_issue;
-  logic write_drop_done;
   logic write_cancel;
   logic write_done;
   logic write_load;
@@ -210,9 +198,7 @@ module gx_chan
   logic r_host;
   logic b_host;
 
-  // Completions of the read and write ports, and their trackers
-  logic [1:0] port_cpl_valid;
-  gx_cpl_t [1:0] port_cpl;
+  // Trackers returned by the read and write ports
   logic [1:0] free_valid;
   logic [1:0][HOST_W-1:0] free_host;
   logic [1:0][TRACKER_W-1:0] free_tracker;
@@ -266,12 +252,6 @@ module gx_chan
     end
   end
 
-  // Pop each finished stage's entry at its place in the sub-queue
-  assign queue_pop = ({QUEUES{read_done && !read_position}} & read_onehot)
-      | ({QUEUES{write_done && !write_position}} & write_onehot);
-  assign queue_pop_next = ({QUEUES{read_done && read_position}} & read_onehot)
-      | ({QUEUES{write_done && write_position}} & write_onehot);
-
   // Track head status
   gx_chan_heads #(
       .CFG(CFG),
@@ -322,26 +302,6 @@ module gx_chan
       .held_waiting(held_waiting)
   );
 
-  // Charge table traffic and return cancelled grants
-  always_comb begin
-    read_charge  = '0;
-    write_charge = '0;
-    read_refund  = '0;
-    write_refund = '0;
-    if (class_read_charge_valid) begin
-      read_charge[class_read_charge_host] = 1'b1;
-    end
-    if (class_write_charge_valid) begin
-      write_charge[class_write_charge_host] = 1'b1;
-    end
-    if (read_cancel && read_charged) begin
-      read_refund[read_host] = 1'b1;
-    end
-    if (write_cancel && write_charged) begin
-      write_refund[write_host] = 1'b1;
-    end
-  end
-
   // Pick a read head
   gx_chan_select #(
       .CFG(CFG),
@@ -370,45 +330,6 @@ module gx_chan
       .pick_charged(read_pick_charged),
       .pick_hash(read_pick_hash)
   );
-
-  // Issue the read head, or move a token to the copy-read queue
-  // A head that meets an older access of its line, or whose host has no
-  // tracker, goes back to its sub-queue. One that loses the address port to
-  // class traffic waits in place.
-  assign read_host = HOST_W'(read_entry.host);
-  assign read_is_token = (read_entry.kind == GX_XQ_TOKEN);
-  assign read_want = read_valid && !read_is_token;
-  assign read_move = read_valid && read_is_token && !read_conflict;
-  assign read_issue = read_want && !read_conflict && read_ok && ar_room && !class_read_issue;
-  assign read_cancel = read_valid && (read_conflict || (read_want && !read_ok));
-  assign read_done = read_move || read_issue;
-  assign read_load = read_pick_valid
-      && (!read_valid || read_done || (read_cancel && !read_pick_spec));
-
-  // Keep the stage's place in its sub-queue as entries ahead of it leave
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_valid <= 1'b0;
-      read_queue <= '0;
-      read_onehot <= '0;
-      read_position <= 1'b0;
-      read_entry <= '0;
-      read_charged <= 1'b0;
-      read_hash <= '0;
-    end else if (read_load) begin
-      read_valid <= 1'b1;
-      read_queue <= read_pick_queue;
-      read_onehot <= QUEUES'(1) << read_pick_queue;
-      read_position <= read_cand_position[read_pick_queue] && !queue_pop[read_pick_queue];
-      read_entry <= read_pick_entry;
-      read_charged <= read_pick_charged;
-      read_hash <= read_pick_hash;
-    end else if (read_done || read_cancel) begin
-      read_valid <= 1'b0;
-    end else if (queue_pop[read_queue]) begin
-      read_position <= 1'b0;
-    end
-  end
 
   // Pick a write head
   gx_chan_select #(
@@ -441,79 +362,78 @@ module gx_chan
       .pick_hash(write_pick_hash)
   );
 
-  // Issue the write head, or drop it
-  // Dropped halves take a tracker too, so they complete through the same
-  // path as every other host access.
-  assign write_host = HOST_W'(write_entry.host);
-
-  // Match the grant against the stage's host
-  // Each sub-queue holds one host, so the host comes from the registered
-  // sub-queue bits and no decode sits on the grant path.
-  always_comb begin
-    write_host_onehot = '0;
-    for (int b = 0; b < BANKS; b++) begin
-      write_host_onehot |= write_onehot[b*HOSTS+:HOSTS];
-    end
-  end
-
-  assign write_granted = (wdb_read_grant & write_host_onehot) != '0;
-  assign write_issue = write_valid && !write_drop && !write_conflict && write_ok && aw_room
-      && w_room && write_granted && !class_write_issue;
-  assign write_drop_done = write_valid && write_drop && write_ok;
-  assign write_cancel = write_valid && ((!write_drop && write_conflict) || !write_ok);
-  assign write_done = write_issue || write_drop_done;
-  assign write_load = write_pick_valid
-      && (!write_valid || write_done || (write_cancel && !write_pick_spec));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_valid <= 1'b0;
-      write_queue <= '0;
-      write_onehot <= '0;
-      write_position <= 1'b0;
-      write_entry <= '0;
-      write_drop <= 1'b0;
-      write_charged <= 1'b0;
-      write_hash <= '0;
-    end else if (write_load) begin
-      write_valid <= 1'b1;
-      write_queue <= write_pick_queue;
-      write_onehot <= QUEUES'(1) << write_pick_queue;
-      write_position <= write_cand_position[write_pick_queue] && !queue_pop[write_pick_queue];
-      write_entry <= write_pick_entry;
-      write_drop <= !write_pick_charged;
-      write_charged <= write_pick_charged;
-      write_hash <= write_pick_hash;
-    end else if (write_done || write_cancel) begin
-      write_valid <= 1'b0;
-    end else if (queue_pop[write_queue]) begin
-      write_position <= 1'b0;
-    end
-  end
-
-  // Request the write-data read from registers of its own
-  // The request and its grant cross the top in one cycle, so the port gets
-  // registers that drive nothing else. They load on charged entries only,
-  // which keeps synthesis from merging them with the write stage.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wdb_request <= 1'b0;
-      wdb_host <= '0;
-      wdb_index <= '0;
-    end else if (write_load) begin
-      wdb_request <= write_pick_charged;
-      if (write_pick_charged) begin
-        wdb_host  <= write_pick_entry.host;
-        wdb_index <= write_pick_entry.wdb_index;
-      end
-    end else if (write_done || write_cancel) begin
-      wdb_request <= 1'b0;
-    end
-  end
-
-  assign wdb_read_valid = wdb_request;
-  assign wdb_read_host  = wdb_host;
-  assign wdb_read_index = wdb_index;
+  // Issue the picked heads
+  gx_chan_issue #(
+      .CFG(CFG),
+      .HASH_W(HASH_W)
+  ) u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_pick_valid(read_pick_valid),
+      .read_pick_queue(read_pick_queue),
+      .read_pick_entry(read_pick_entry),
+      .read_pick_spec(read_pick_spec),
+      .read_pick_charged(read_pick_charged),
+      .read_pick_hash(read_pick_hash),
+      .read_cand_position(read_cand_position),
+      .read_load(read_load),
+      .read_refund(read_refund),
+      .read_charge(read_charge),
+      .write_pick_valid(write_pick_valid),
+      .write_pick_queue(write_pick_queue),
+      .write_pick_entry(write_pick_entry),
+      .write_pick_spec(write_pick_spec),
+      .write_pick_charged(write_pick_charged),
+      .write_pick_hash(write_pick_hash),
+      .write_cand_position(write_cand_position),
+      .write_load(write_load),
+      .write_refund(write_refund),
+      .write_charge(write_charge),
+      .class_read_issue(class_read_issue),
+      .class_read_charge_valid(class_read_charge_valid),
+      .class_read_charge_host(class_read_charge_host),
+      .class_write_issue(class_write_issue),
+      .class_write_charge_valid(class_write_charge_valid),
+      .class_write_charge_host(class_write_charge_host),
+      .read_valid(read_valid),
+      .read_queue(read_queue),
+      .read_onehot(read_onehot),
+      .read_position(read_position),
+      .read_entry(read_entry),
+      .read_hash(read_hash),
+      .read_host(read_host),
+      .read_conflict(read_conflict),
+      .read_ok(read_ok),
+      .ar_room(ar_room),
+      .read_want(read_want),
+      .read_move(read_move),
+      .read_issue(read_issue),
+      .read_cancel(read_cancel),
+      .write_valid(write_valid),
+      .write_queue(write_queue),
+      .write_onehot(write_onehot),
+      .write_position(write_position),
+      .write_entry(write_entry),
+      .write_drop(write_drop),
+      .write_hash(write_hash),
+      .write_host(write_host),
+      .write_conflict(write_conflict),
+      .write_ok(write_ok),
+      .aw_room(aw_room),
+      .w_room(w_room),
+      .write_issue(write_issue),
+      .write_done(write_done),
+      .write_cancel(write_cancel),
+      .wdb_read_valid(wdb_read_valid),
+      .wdb_read_host(wdb_read_host),
+      .wdb_read_index(wdb_read_index),
+      .wdb_read_grant(wdb_read_grant),
+      .queue_pop(queue_pop),
+      .queue_pop_next(queue_pop_next),
+      .xq_release(xq_release),
+      .held_done_valid(held_done_valid),
+      .held_done_slot(held_done_slot)
+  );
 
   // Allocate host trackers
   gx_chan_pool #(
@@ -600,8 +520,8 @@ module gx_chan
       .b_valid(b_host),
       .b_id(b_id),
       .b_error(b_error),
-      .cpl_valid(port_cpl_valid),
-      .cpl(port_cpl),
+      .cpl_valid(cpl_valid),
+      .cpl(cpl),
       .cpl_ready(cpl_ready),
       .free_valid(free_valid),
       .free_host(free_host),
@@ -610,19 +530,6 @@ module gx_chan
       .fault_valid(fault_valid),
       .fault(fault)
   );
-
-  // Route each port's completion to its host
-  // The ports never address one host in the same cycle. Only reads carry
-  // data, so every bus takes its data from the read port.
-  always_comb begin
-    for (int h = 0; h < HOSTS; h++) begin
-      logic read_here;
-      read_here = port_cpl_valid[0] && port_cpl[0].host == GX_HOST_W'(h);
-      cpl_valid[h] = read_here || (port_cpl_valid[1] && port_cpl[1].host == GX_HOST_W'(h));
-      cpl[h] = read_here ? port_cpl[0] : port_cpl[1];
-      cpl[h].data = port_cpl[0].data;
-    end
-  end
 
   // Schedule class traffic
   gx_chan_class #(
@@ -721,67 +628,7 @@ module gx_chan
   assign r_host = r_valid && 32'(r_id) < POOL && !r_borrowed;
   assign b_host = b_valid && 32'(b_id) < POOL && !b_borrowed;
 
-  // Return sub-queue credits and report held halves
-  // A sub-queue that loses two entries in one cycle returns the second credit
-  // a cycle later, because each sub-queue has one release line. Its pops
-  // average at most one a cycle, as the bank appends at most one.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      xq_release <= '0;
-      release_owed <= '0;
-      held_done_valid <= 1'b0;
-      held_done_slot <= '0;
-    end else begin
-      for (int b = 0; b < BANKS; b++) begin
-        for (int h = 0; h < HOSTS; h++) begin
-          logic [OWED_W:0] due;
-          due = (OWED_W + 1)'(release_owed[b*HOSTS+h]) + (OWED_W + 1)'(queue_pop[b*HOSTS+h])
-              + (OWED_W + 1)'(queue_pop_next[b*HOSTS+h]);
-          xq_release[b][h] <= (due != '0);
-          release_owed[b*HOSTS+h] <= (due == '0) ? '0 : OWED_W'(due - 1'b1);
-        end
-      end
-      held_done_valid <= write_done && write_entry.held;
-      if (write_done && write_entry.held) begin
-        held_done_slot <= write_entry.slot;
-      end
-    end
-  end
-
 `ifndef SYNTHESIS
-  a_one_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) !(class_read_issue && read_issue));
-
-  a_one_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) !(class_write_issue && write_issue));
-
-  a_wdb_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) write_issue |-> wdb_read_grant[write_host]);
-
-  a_wdb_request_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wdb_read_valid == (write_valid && !write_drop));
-
-  a_wdb_request_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wdb_read_valid |-> wdb_read_host == write_entry.host
-      && wdb_read_index == write_entry.wdb_index);
-
-  a_write_host_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    write_valid |-> write_host_onehot == HOSTS'(1) << write_host);
-
-  a_wdb_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wdb_read_valid && !wdb_read_grant[write_host] && !write_cancel
-    |=> wdb_read_valid && $stable(
-      {wdb_read_host, wdb_read_index}
-  ));
-
-  a_sides_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    read_valid && write_valid && read_queue == write_queue |-> read_position != write_position);
-
   a_read_head_in_stage :
   assert property (@(posedge clk) disable iff (!rst_n)
     read_valid |-> read_position ? next_valid[read_queue] && next[read_queue] == read_entry
@@ -796,35 +643,6 @@ module gx_chan
   assert property (@(posedge clk) disable iff (!rst_n)
     (read_valid && read_position |-> read_hash != head_hash[read_queue])
     and (write_valid && write_position |-> write_hash != head_hash[write_queue]));
-
-  for (genvar q = 0; q < QUEUES; q++) begin : g_release_checks
-    a_release_owed_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(release_owed[q]) < CFG.xq_depth);
-  end
-
-  a_drop_is_destination :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    write_valid && write_drop |-> write_entry.held && write_entry.dest);
-
-  a_cpl_one_port_per_host :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    port_cpl_valid == 2'b11 |-> port_cpl[0].host != port_cpl[1].host);
-
-  c_read_behind :
-  cover property (@(posedge clk) disable iff (!rst_n) read_issue && read_position);
-
-  c_write_behind :
-  cover property (@(posedge clk) disable iff (!rst_n) write_issue && write_position);
-
-  c_two_pops :
-  cover property (@(posedge clk) disable iff (!rst_n) (queue_pop & queue_pop_next) != '0);
-
-  a_release_one_per_side :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      queue_pop
-  ) + $countones(
-      queue_pop_next
-  ) <= 2);
 
   for (genvar b = 0; b < BANKS; b++) begin : g_xq_checks
     a_xq_host_in_range :

@@ -60,10 +60,9 @@ module gx_chan_tracker
     input logic [gx_log2(CFG.trackers)-1:0] b_id,
     input logic                             b_error,
 
-    // Completions to the egress, reads on port 0 and writes on port 1
-    // The two ports never show the same host in one cycle.
-    output logic    [          1:0] cpl_valid,
-    output gx_cpl_t [          1:0] cpl,
+    // Completions, one bus per host
+    output logic    [CFG.hosts-1:0] cpl_valid,
+    output gx_cpl_t [CFG.hosts-1:0] cpl,
     input  logic    [CFG.hosts-1:0] cpl_ready,
 
     // Trackers returned to the pool, one per port
@@ -122,6 +121,8 @@ module gx_chan_tracker
   logic [POOL-1:0] write_match;
 
   logic drop_valid;
+  logic [SIDES-1:0] port_cpl_valid;
+  gx_cpl_t [SIDES-1:0] port_cpl;
   logic [HOST_W-1:0] drop_host;
   logic [TRACKER_W-1:0] drop_tracker;
 
@@ -273,13 +274,26 @@ module gx_chan_tracker
       .pick_pair(pick_pair),
       .pick_error(pick_error),
       .pick_tag(pick_tag),
-      .cpl_valid(cpl_valid),
-      .cpl(cpl),
+      .cpl_valid(port_cpl_valid),
+      .cpl(port_cpl),
       .cpl_ready(cpl_ready),
       .free_valid(free_valid),
       .free_host(free_host),
       .free_tracker(free_tracker)
   );
+
+  // Route each port's completion to its host
+  // The ports never address one host in the same cycle. Only reads carry
+  // data, so every bus takes its data from the read port.
+  always_comb begin
+    for (int h = 0; h < HOSTS; h++) begin
+      logic read_here;
+      read_here = port_cpl_valid[0] && port_cpl[0].host == GX_HOST_W'(h);
+      cpl_valid[h] = read_here || (port_cpl_valid[1] && port_cpl[1].host == GX_HOST_W'(h));
+      cpl[h] = read_here ? port_cpl[0] : port_cpl[1];
+      cpl[h].data = port_cpl[0].data;
+    end
+  end
 
   // Record tracker state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -460,6 +474,10 @@ module gx_chan_tracker
   end
 
 `ifndef SYNTHESIS
+  a_cpl_one_port_per_host :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_cpl_valid == 2'b11 |-> port_cpl[0].host != port_cpl[1].host);
+
   // Accept responses only for accesses in flight
   a_r_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -488,7 +506,7 @@ module gx_chan_tracker
   for (genvar side = 0; side < SIDES; side++) begin : g_side_checks
     a_cpl_done :
     assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid[side] |-> !outstanding[POOL_W'(free_tracker[side])]
+      port_cpl_valid[side] |-> !outstanding[POOL_W'(free_tracker[side])]
       && is_write[POOL_W'(free_tracker[side])] == (side == WRITE_SIDE));
   end
 

@@ -360,8 +360,8 @@ module tb_chan_directed;
     if (rst_n && dut.u_pool.contention) begin
       contention_seen = 1'b1;
     end
-    if (rst_n && dut.u_tracker.cpl_valid[0] && dut.u_tracker.u_cpl.cpl_bypass
-        && !cpl_ready[dut.u_tracker.cpl[0].host]) begin
+    if (rst_n && dut.u_tracker.u_cpl.cpl_valid[0] && dut.u_tracker.u_cpl.cpl_bypass
+        && !cpl_ready[dut.u_tracker.u_cpl.cpl[0].host]) begin
       bypass_held_seen = 1'b1;
     end
   end
