@@ -4,16 +4,13 @@ module tb;
   import gx_pkg::*;
   import tb_chan_pkg::*;
 
-  localparam gx_cfg_t CFG = GX_CFG_LARGE;
-  localparam int HOSTS = CFG.hosts;
-  localparam int BANKS = CFG.banks;
-  localparam int QUEUES = BANKS * HOSTS;
-  localparam int PORTS = BANKS + 2;
-  localparam int MIGRATE_PORT = BANKS;
+  localparam bit DUT_NEAR = 1'b1;
+  localparam int DUT_CHAN = 0;
+  localparam logic [63:0] MEMORY_SEED = 64'h5eed_0001;
+
+  `include "tb_chan_harness.svh"
+
   localparam int EPOCH_PORT = BANKS + 1;
-  localparam int SLOTS = CFG.slots;
-  localparam int DEPTH = CFG.xq_depth;
-  localparam int POOL = CFG.trackers - CFG.table_trackers - CFG.copy_trackers;
   // Constant term of the grant bound T(h) of Channel sharing
   localparam int RATE_LAG = 1;
   localparam int WINDOW = 4096;
@@ -59,103 +56,6 @@ module tb;
     logic [GX_TAG_W-1:0] tag;
     logic [GX_AXI_ADDR_W-1:0] info;
   } fault_expect_t;
-
-  // Clock and reset
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = !clk;
-
-  // Device under test
-  gx_regs_t regs;
-  logic [BANKS-1:0] xq_valid;
-  gx_xreq_t [BANKS-1:0] xq;
-  logic [BANKS-1:0][HOSTS-1:0] xq_release;
-  logic [PORTS-1:0] creq_valid;
-  logic [PORTS-1:0] creq_ready;
-  gx_creq_t [PORTS-1:0] creq;
-  logic cres_valid;
-  gx_cres_t cres;
-  gx_slot_view_t [SLOTS-1:0] slot_view;
-  logic held_done_valid;
-  logic [GX_SLOT_W-1:0] held_done_slot;
-  logic wdb_read_valid;
-  logic [GX_HOST_W-1:0] wdb_read_host;
-  logic [GX_WDB_W-1:0] wdb_read_index;
-  logic [HOSTS-1:0] wdb_read_grant;
-  gx_wdata_t [HOSTS-1:0] wdb_read_data;
-  logic [HOSTS-1:0] cpl_valid;
-  gx_cpl_t [HOSTS-1:0] cpl;
-  logic [HOSTS-1:0] cpl_ready;
-  logic [GX_EPOCHS-1:0][1:0] epoch_done;
-  gx_axi_req_t axi_req;
-  gx_axi_rsp_t axi_rsp;
-  logic fault_valid;
-  gx_fault_t fault;
-
-  gx_chan #(
-      .CFG (CFG),
-      .NEAR(1'b1),
-      .CHAN(0)
-  ) dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .regs(regs),
-      .xq_valid(xq_valid),
-      .xq(xq),
-      .xq_release(xq_release),
-      .creq_valid(creq_valid),
-      .creq_ready(creq_ready),
-      .creq(creq),
-      .cres_valid(cres_valid),
-      .cres(cres),
-      .slot_view(slot_view),
-      .held_done_valid(held_done_valid),
-      .held_done_slot(held_done_slot),
-      .wdb_read_valid(wdb_read_valid),
-      .wdb_read_host(wdb_read_host),
-      .wdb_read_index(wdb_read_index),
-      .wdb_read_grant(wdb_read_grant),
-      .wdb_read_data(wdb_read_data),
-      .cpl_valid(cpl_valid),
-      .cpl(cpl),
-      .cpl_ready(cpl_ready),
-      .epoch_done(epoch_done),
-      .axi_req(axi_req),
-      .axi_rsp(axi_rsp),
-      .fault_valid(fault_valid),
-      .fault(fault)
-  );
-
-  // Memory model, reset with the block
-  int unsigned latency_min;
-  int unsigned latency_max;
-  int unsigned b_delay_max;
-  int unsigned ready_percent;
-  caddr_t poison_mask;
-  caddr_t poison_match;
-  logic poison_enable;
-  int unsigned memory_errors;
-  int unsigned memory_outstanding;
-
-  tb_chan_mem #(
-      .MAX_OUTSTANDING(256),
-      .SEED(64'h5eed_0001)
-  ) u_memory (
-      .clk(clk),
-      .rst_n(rst_n),
-      .axi_req(axi_req),
-      .axi_rsp(axi_rsp),
-      .latency_min(latency_min),
-      .latency_max(latency_max),
-      .b_delay_max(b_delay_max),
-      .ready_percent(ready_percent),
-      .poison_mask(poison_mask),
-      .poison_match(poison_match),
-      .poison_enable(poison_enable),
-      .aw_after_w(1'b0),
-      .errors(memory_errors),
-      .outstanding(memory_outstanding)
-  );
 
   // Random numbers from a fixed seed
   logic [63:0] rng;
@@ -318,16 +218,10 @@ module tb;
     for (int h = 0; h < GX_MAX_HOSTS; h++) begin
       regs.host[h].weight = 8'd1;
     end
-    latency_min = 20;
-    latency_max = 60;
-    b_delay_max = 30;
-    ready_percent = 90;
-    poison_mask = '0;
-    poison_match = '0;
-    poison_enable = 1'b0;
+    set_memory(20, 60, 30, 90);
     append_percent = 90;
-    class_percent = 80;
-    grant_percent = 85;
+    class_percent  = 80;
+    grant_percent  = 85;
     for (int h = 0; h < HOSTS; h++) begin
       egress_keep_percent[h] = 60;
       egress_rise_percent[h] = 60;

@@ -4,13 +4,12 @@ module tb_chan_directed;
   import gx_pkg::*;
   import tb_chan_pkg::*;
 
-  localparam gx_cfg_t CFG = GX_CFG_LARGE;
-  localparam int HOSTS = CFG.hosts;
-  localparam int BANKS = CFG.banks;
-  localparam int PORTS = BANKS + 2;
-  localparam int SLOTS = CFG.slots;
-  localparam int DEPTH = CFG.xq_depth;
-  localparam int POOL = CFG.trackers - CFG.table_trackers - CFG.copy_trackers;
+  localparam bit DUT_NEAR = 1'b1;
+  localparam int DUT_CHAN = 0;
+  localparam logic [63:0] MEMORY_SEED = 64'h5eed_0d1e;
+
+  `include "tb_chan_harness.svh"
+
   localparam int WDB_ENTRIES = 64;
   localparam longint WATCHDOG_CYCLES = 200_000;
   localparam int SETTLE_CYCLES = 200;
@@ -47,99 +46,11 @@ module tb_chan_directed;
     line_t data;
   } expect_t;
 
-  // Clock and reset
-  logic   clk = 1'b0;
-  logic   rst_n = 1'b0;
   longint cycle = 0;
-  always #1 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Device under test
-  gx_regs_t regs;
-  logic [BANKS-1:0] xq_valid;
-  gx_xreq_t [BANKS-1:0] xq;
-  logic [BANKS-1:0][HOSTS-1:0] xq_release;
-  logic [PORTS-1:0] creq_valid;
-  logic [PORTS-1:0] creq_ready;
-  gx_creq_t [PORTS-1:0] creq;
-  logic cres_valid;
-  gx_cres_t cres;
-  gx_slot_view_t [SLOTS-1:0] slot_view;
-  logic held_done_valid;
-  logic [GX_SLOT_W-1:0] held_done_slot;
-  logic wdb_read_valid;
-  logic [GX_HOST_W-1:0] wdb_read_host;
-  logic [GX_WDB_W-1:0] wdb_read_index;
-  logic [HOSTS-1:0] wdb_read_grant;
-  gx_wdata_t [HOSTS-1:0] wdb_read_data;
-  logic [HOSTS-1:0] cpl_valid;
-  gx_cpl_t [HOSTS-1:0] cpl;
-  logic [HOSTS-1:0] cpl_ready;
-  logic [GX_EPOCHS-1:0][1:0] epoch_done;
-  gx_axi_req_t axi_req;
-  gx_axi_rsp_t axi_rsp;
-  logic fault_valid;
-  gx_fault_t fault;
-
-  gx_chan #(
-      .CFG (CFG),
-      .NEAR(1'b1),
-      .CHAN(0)
-  ) dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .regs(regs),
-      .xq_valid(xq_valid),
-      .xq(xq),
-      .xq_release(xq_release),
-      .creq_valid(creq_valid),
-      .creq_ready(creq_ready),
-      .creq(creq),
-      .cres_valid(cres_valid),
-      .cres(cres),
-      .slot_view(slot_view),
-      .held_done_valid(held_done_valid),
-      .held_done_slot(held_done_slot),
-      .wdb_read_valid(wdb_read_valid),
-      .wdb_read_host(wdb_read_host),
-      .wdb_read_index(wdb_read_index),
-      .wdb_read_grant(wdb_read_grant),
-      .wdb_read_data(wdb_read_data),
-      .cpl_valid(cpl_valid),
-      .cpl(cpl),
-      .cpl_ready(cpl_ready),
-      .epoch_done(epoch_done),
-      .axi_req(axi_req),
-      .axi_rsp(axi_rsp),
-      .fault_valid(fault_valid),
-      .fault(fault)
-  );
-
   // Memory with a fixed latency
-  int unsigned memory_errors;
-  int unsigned memory_outstanding;
-  int unsigned memory_ready = 100;
-  logic memory_aw_after_w = 1'b0;
-
-  tb_chan_mem #(
-      .MAX_OUTSTANDING(256),
-      .SEED(64'h5eed_0d1e)
-  ) u_memory (
-      .clk(clk),
-      .rst_n(rst_n),
-      .axi_req(axi_req),
-      .axi_rsp(axi_rsp),
-      .latency_min(8),
-      .latency_max(8),
-      .b_delay_max(2),
-      .ready_percent(memory_ready),
-      .poison_mask('0),
-      .poison_match('0),
-      .poison_enable(1'b0),
-      .aw_after_w(memory_aw_after_w),
-      .errors(memory_errors),
-      .outstanding(memory_outstanding)
-  );
+  initial set_memory(8, 8, 2, 100);
 
   // Results
   int failures = 0;
@@ -538,14 +449,14 @@ module tb_chan_directed;
     end
     @(negedge clk);
     egress_open = '1;
-    memory_aw_after_w = 1'b1;
+    aw_after_w  = 1'b1;
     reset_block();
     @(negedge clk);
     for (int i = 0; i < ORDER_WRITES; i++) begin
       queue(i % HOSTS, 1'b1, i, host_line(i % HOSTS, 10 + i, i));
     end
     drain("data before address");
-    memory_aw_after_w = 1'b0;
+    aw_after_w = 1'b0;
     end_test("data before address");
   endtask
 
@@ -559,8 +470,8 @@ module tb_chan_directed;
       reserve[h] = 0;
     end
     @(negedge clk);
-    egress_open  = '1;
-    memory_ready = BACKLOG_READY;
+    egress_open   = '1;
+    ready_percent = BACKLOG_READY;
     reset_block();
     @(negedge clk);
     for (int i = 0; i < BACKLOG_WRITES; i++) begin
@@ -582,7 +493,7 @@ module tb_chan_directed;
     if (busy < BACKLOG_AW_MIN) begin
       fail($sformatf("AW valid in only %.1f%% of cycles with writes queued", 100.0 * busy));
     end
-    memory_ready = 100;
+    ready_percent = 100;
     drain("write backlog");
     end_test("write backlog");
   endtask
@@ -686,8 +597,8 @@ module tb_chan_directed;
       reserve[h] = 0;
     end
     @(negedge clk);
-    egress_open  = '1;
-    memory_ready = ORDER_READY;
+    egress_open   = '1;
+    ready_percent = ORDER_READY;
     reset_block();
     @(negedge clk);
     fork
@@ -712,7 +623,7 @@ module tb_chan_directed;
       queue(0, 1'b1, 4 * i + 3, second);
     end
     drain("same line order");
-    memory_ready = 100;
+    ready_percent = 100;
     end_test("same line order");
   endtask
 

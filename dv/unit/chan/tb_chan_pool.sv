@@ -4,109 +4,19 @@ module tb_chan_pool;
   import gx_pkg::*;
   import tb_chan_pkg::*;
 
-  localparam gx_cfg_t CFG = GX_CFG_LARGE;
-  localparam int HOSTS = CFG.hosts;
-  localparam int BANKS = CFG.banks;
-  localparam int QUEUES = BANKS * HOSTS;
-  localparam int PORTS = BANKS + 2;
-  localparam int MIGRATE_PORT = BANKS;
-  localparam int SLOTS = CFG.slots;
-  localparam int DEPTH = CFG.xq_depth;
+  localparam bit DUT_NEAR = 1'b0;
+  localparam int DUT_CHAN = 2;
+  localparam logic [63:0] MEMORY_SEED = 64'h5eed_0002;
+
+  `include "tb_chan_harness.svh"
+
   localparam int COPY = CFG.copy_trackers;
-  localparam int POOL = CFG.trackers - CFG.table_trackers - CFG.copy_trackers;
   localparam int TRACKERS = CFG.trackers;
   localparam int RUN_CYCLES = 6000;
   localparam int DRAIN_LIMIT = 20000;
 
-  // Clock and reset
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = !clk;
-
-  // Device under test
-  gx_regs_t regs;
-  logic [BANKS-1:0] xq_valid;
-  gx_xreq_t [BANKS-1:0] xq;
-  logic [BANKS-1:0][HOSTS-1:0] xq_release;
-  logic [PORTS-1:0] creq_valid;
-  logic [PORTS-1:0] creq_ready;
-  gx_creq_t [PORTS-1:0] creq;
-  logic cres_valid;
-  gx_cres_t cres;
-  gx_slot_view_t [SLOTS-1:0] slot_view;
-  logic held_done_valid;
-  logic [GX_SLOT_W-1:0] held_done_slot;
-  logic wdb_read_valid;
-  logic [GX_HOST_W-1:0] wdb_read_host;
-  logic [GX_WDB_W-1:0] wdb_read_index;
-  logic [HOSTS-1:0] wdb_read_grant;
-  gx_wdata_t [HOSTS-1:0] wdb_read_data;
-  logic [HOSTS-1:0] cpl_valid;
-  gx_cpl_t [HOSTS-1:0] cpl;
-  logic [HOSTS-1:0] cpl_ready;
-  logic [GX_EPOCHS-1:0][1:0] epoch_done;
-  gx_axi_req_t axi_req;
-  gx_axi_rsp_t axi_rsp;
-  logic fault_valid;
-  gx_fault_t fault;
-
-  gx_chan #(
-      .CFG (CFG),
-      .NEAR(1'b0),
-      .CHAN(2)
-  ) dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .regs(regs),
-      .xq_valid(xq_valid),
-      .xq(xq),
-      .xq_release(xq_release),
-      .creq_valid(creq_valid),
-      .creq_ready(creq_ready),
-      .creq(creq),
-      .cres_valid(cres_valid),
-      .cres(cres),
-      .slot_view(slot_view),
-      .held_done_valid(held_done_valid),
-      .held_done_slot(held_done_slot),
-      .wdb_read_valid(wdb_read_valid),
-      .wdb_read_host(wdb_read_host),
-      .wdb_read_index(wdb_read_index),
-      .wdb_read_grant(wdb_read_grant),
-      .wdb_read_data(wdb_read_data),
-      .cpl_valid(cpl_valid),
-      .cpl(cpl),
-      .cpl_ready(cpl_ready),
-      .epoch_done(epoch_done),
-      .axi_req(axi_req),
-      .axi_rsp(axi_rsp),
-      .fault_valid(fault_valid),
-      .fault(fault)
-  );
-
   // Memory slow enough that the address port can fill every reservation
-  int unsigned memory_errors;
-  int unsigned memory_outstanding;
-
-  tb_chan_mem #(
-      .MAX_OUTSTANDING(256),
-      .SEED(64'h5eed_0002)
-  ) u_memory (
-      .clk(clk),
-      .rst_n(rst_n),
-      .axi_req(axi_req),
-      .axi_rsp(axi_rsp),
-      .latency_min(400),
-      .latency_max(450),
-      .b_delay_max(4),
-      .ready_percent(100),
-      .poison_mask('0),
-      .poison_match('0),
-      .poison_enable(1'b0),
-      .aw_after_w(1'b0),
-      .errors(memory_errors),
-      .outstanding(memory_outstanding)
-  );
+  initial set_memory(400, 450, 4, 100);
 
   // Run state
   int failures;
