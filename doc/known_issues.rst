@@ -138,10 +138,11 @@ data corruption or hang.
      - Elaboration warning
      - ``make elab`` passes, but warns that a read can pass the end of
        arrays whose depths are not powers of two: the 224-word RAMs of each
-       channel's trackers (``rtl/gx_chan_tracker.sv``),
+       channel's trackers (``rtl/gx_chan_tracker.sv`` and
+       ``rtl/gx_chan_tracker_cpl.sv``),
        the 12-line RAMs and tags of a near channel's copy buffer part
        (``rtl/gx_copy_buffer.sv``), and the 224 copy records of the class
-       (``borrow_info`` of ``rtl/gx_chan_class.sv``). Every index is produced
+       (``borrow_info`` of ``rtl/gx_chan_class_borrow.sv``). Every index is produced
        by a counter or a free list that stays below the depth. The RAM wrapper
        asserts in simulation that every enabled address lies below its depth,
        and assertions check the ring indices of the copy buffer tags and the
