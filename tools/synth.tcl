@@ -93,6 +93,155 @@ report_estimate -path_count 4 > $out/estimate.rpt
 report_checks -path_count 50 -as_given > $out/timing.rpt
 report_checks -path_count 1000000 -slack_max 0 -format end -as_given > $out/failing.rpt
 
+# Group a cell name by its instances
+# Only the instance levels (u_*) count, without their generate indices, so
+# every instance of one unit falls into the same group.
+proc unit_of {name depth} {
+  set levels {}
+  foreach level [lrange [split $name .] 0 end-1] {
+    if {[regexp {^(u_[A-Za-z0-9_]*)} $level -> instance]} {
+      lappend levels $instance
+    }
+  }
+  return [join [lrange $levels 0 [expr {$depth - 1}]] .]
+}
+
+# Find the longest common group of a list
+proc common_unit {units} {
+  set common [split [lindex $units 0] .]
+  foreach unit [lrange $units 1 end] {
+    set levels [split $unit .]
+    set length 0
+    while {$length < [llength $common] && $length < [llength $levels]
+           && [lindex $common $length] eq [lindex $levels $length]} {
+      incr length
+    }
+    set common [lrange $common 0 [expr {$length - 1}]]
+  }
+  return [join $common .]
+}
+
+# Write cells, registers, macros and area by unit
+# The netlist is flat, so a register or macro goes by its name, and a gate
+# goes to the deepest group that holds every register, macro and output that
+# it drives. A gate that drives only outputs goes by the registers and
+# macros that drive those outputs. The report only reads the netlist.
+proc report_units {path depth} {
+  set start [clock seconds]
+  foreach cell [get_cells *] {
+    if {[get_property $cell is_macro]} {
+      set is_macro($cell) 1
+    }
+  }
+  foreach cell [all_registers -cells] {
+    if {![info exists is_macro($cell)]} {
+      set is_register($cell) 1
+    }
+  }
+
+  # Sort registers and macros by name
+  set groups {}
+  foreach cell [get_cells *] {
+    if {[info exists is_register($cell)] || [info exists is_macro($cell)]} {
+      set unit [unit_of [get_full_name $cell] $depth]
+      set owner($cell) $unit
+      if {![info exists ends($unit)]} {
+        set ends($unit) {}
+        lappend groups $unit
+      }
+      if {[info exists is_register($cell)]} {
+        continue
+      }
+      foreach pin [get_pins -of_objects $cell -filter "direction==input"] {
+        lappend ends($unit) $pin
+      }
+    }
+  }
+  foreach pin [concat [all_registers -data_pins] [all_registers -async_pins]] {
+    set cell [$pin instance]
+    if {[info exists is_register($cell)]} {
+      lappend ends($owner($cell)) $pin
+    }
+  }
+  puts "== synth: units, [llength $groups] groups of registers and macros ([expr {[clock seconds] - $start}] s)"
+
+  # Give each output to the registers and macros that drive it
+  foreach port [all_outputs] {
+    set units {}
+    foreach cell [get_fanin -to $port -startpoints_only -only_cells] {
+      if {[info exists owner($cell)]} {
+        lappend units $owner($cell)
+      }
+    }
+    set unit [common_unit $units]
+    if {![info exists ends($unit)]} {
+      set ends($unit) {}
+      lappend groups $unit
+    }
+    lappend ends($unit) $port
+  }
+
+  # Mark the gates in the input cone of each group
+  foreach unit $groups {
+    if {[llength $ends($unit)] == 0} {
+      continue
+    }
+    foreach cell [get_fanin -to $ends($unit) -only_cells] {
+      if {![info exists owner($cell)]} {
+        lappend reach($cell) $unit
+      }
+    }
+  }
+  puts "== synth: units, cones traced ([expr {[clock seconds] - $start}] s)"
+
+  # Add up each group and every group above it
+  foreach cell [get_cells *] {
+    if {[info exists owner($cell)]} {
+      set unit $owner($cell)
+    } elseif {[info exists reach($cell)]} {
+      set unit [common_unit [lsort -unique $reach($cell)]]
+    } else {
+      set unit ""
+    }
+    set area [get_property $cell area]
+    set macro [info exists is_macro($cell)]
+    set levels [split $unit .]
+    for {set length 0} {$length <= [llength $levels]} {incr length} {
+      set key [join [lrange $levels 0 [expr {$length - 1}]] .]
+      if {![info exists total($key)]} {
+        set total($key) [list 0 0 0 0.0 0.0]
+      }
+      lassign $total($key) cells flops macros cell_area macro_area
+      incr cells
+      if {[info exists is_register($cell)]} {
+        incr flops
+      }
+      if {$macro} {
+        incr macros
+        set macro_area [expr {$macro_area + $area}]
+      }
+      set total($key) [list $cells $flops $macros [expr {$cell_area + $area}] $macro_area]
+    }
+  }
+
+  set handle [open $path w]
+  puts $handle [format "%-48s %10s %10s %7s %13s %13s" unit cells registers macros "area (um2)" "macro (um2)"]
+  foreach key [lsort [array names total]] {
+    lassign $total($key) cells flops macros cell_area macro_area
+    set label [expr {$key eq "" ? "(all)" : $key}]
+    puts $handle [format "%-48s %10d %10d %7d %13.1f %13.1f" $label $cells $flops $macros $cell_area $macro_area]
+  }
+  close $handle
+  puts "== synth: units written to $path ([expr {[clock seconds] - $start}] s)"
+}
+
+# Report units down to three levels unless told otherwise
+set unit_depth 3
+if {[info exists ::env(SYNTH_UNIT_DEPTH)] && $::env(SYNTH_UNIT_DEPTH) ne ""} {
+  set unit_depth $::env(SYNTH_UNIT_DEPTH)
+}
+report_units $out/units.rpt $unit_depth
+
 # Read a figure from a report line of the form "name value"
 proc report_figure {path name} {
   set handle [open $path]
