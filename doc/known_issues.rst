@@ -70,18 +70,22 @@ data corruption or hang.
        known.
    * - Clock of the large build
      - Limitation
-     - ``make synth`` meets the 2.5 ns clock at the slow corner with 48 ps to
-       spare by the synthesis estimate of the layout (2,819,157 cells, 633,989
-       registers, 904 macros, 706,631 um2). That run was made on the design
-       just before the translated sub-queues went back from 12 entries to 8,
-       so it carries about 38,000 register bits that this version does not
-       have, and the version itself has not been synthesized. The latest path
-       runs from the count of a host's ingress queue to the page stage of its
-       decoder. A run of an earlier state, before the remap store could write
-       a registered line change to its RAMs at once and before the walker
-       offered table reads by host, missed by 78 ps on a path from the
-       migration operation register of a bank queue into an MSHR payload, so
-       the estimate moves by more than 100 ps between close versions. The
+     - ``make synth`` meets the 2.5 ns clock at the slow corner with 86 ps to
+       spare by the synthesis estimate of the layout, on the RTL of release
+       1.0. The estimate report lists up to four latest paths of each kind,
+       and the five with the least slack are these: from the read index of
+       host 5's ingress queue to the page stage of its decoder (85.7 ps),
+       from the count of the ingress queue to the page stage of the decoder
+       of host 4 (86.6 ps) and of host 2 (91.3 ps), from the command register
+       of the policy engine to its reservation sum of the other hosts
+       (94.5 ps), and from the APB address to the read data register
+       (146.4 ps). Under ideal clocks and without the buffers that placement
+       adds, 154,468 endpoints miss and the worst by 6,862 ps, on nets that
+       drive many pins. A run of an earlier state, before the remap store
+       could write a registered line change to its RAMs at once and before
+       the walker offered table reads by host, missed by 78 ps on a path from
+       the migration operation register of a bank queue into an MSHR payload,
+       so the estimate moves by more than 100 ps between close versions. The
        large build is not placed or routed, and its hold is not timed.
    * - Per-tag host port in layout
      - Limitation
@@ -90,12 +94,16 @@ data corruption or hang.
        ``make synth``.
    * - Size of the large build
      - Observation
-     - 2.82 million cells, 0.63 million registers and 707,000 um2, of which
-       317,000 um2 are 904 macros, by ``make synth`` with sub-queues of 12
-       entries. By the rough count that synthesis prints while it runs, the
-       reads of the per-host egress queues make almost half of the gates. The
-       hot candidate tables and the accessed-bit arrays in flops are the other
-       large parts.
+     - 2.75 million cells, 0.60 million registers and 689,000 um2, of which
+       317,000 um2 are 904 macros, by ``make synth`` on the RTL of release
+       1.0. The remap banks with their walkers make 37.6% of the cells, the
+       channels 34.6% and the hot tracker 9.3%. The eight host egresses make
+       6.4% of the cells and 6.8% of the area outside the macros. The rough
+       count that synthesis prints while it runs puts 47% of the gates in the
+       read of the egress response queue, but it counts each of the 256
+       constant-index reads of the head select as a read of its own, and does
+       not hold for the netlist. *Implementation*, *Synthesis by unit* gives
+       every unit and the arrays that stay in flops.
    * - Gaps of the formal proofs
      - Limitation
      - The read after a commit (migration engine) is proved only to depth 24,
