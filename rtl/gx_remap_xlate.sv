@@ -114,11 +114,8 @@ module gx_remap_xlate
 );
 
   localparam int unsigned HOSTS = CFG.hosts;
-  localparam int unsigned NN = CFG.near_chans;
   localparam int unsigned NF = CFG.far_chans;
-  localparam int unsigned MSHRS = CFG.mshrs;
   localparam int unsigned SET_W = $clog2(CFG.sets);
-  localparam int unsigned COUNT_W = $clog2(CFG.sets * CFG.ways + 1);
   localparam int unsigned HOST_INDEX_W = (CFG.hosts > 1) ? $clog2(CFG.hosts) : 1;
   localparam int unsigned CHAN_INDEX_W = $clog2(NC);
   localparam int unsigned MSHR_INDEX_W = $clog2(CFG.mshrs);
@@ -151,63 +148,28 @@ module gx_remap_xlate
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Channel and channel line address of a frame line
-  typedef struct packed {
-    logic [GX_CHAN_W-1:0]  chan;
-    logic [GX_CADDR_W-1:0] caddr;
-  } place_t;
-
-  function automatic place_t frame_place(
-      gx_tier_e tier, logic [GX_FRAME_W-1:0] frame, logic [GX_LINE_W-1:0] line,
-      logic [GX_CPAGE_W-1:0] near_base, logic [GX_CPAGE_W-1:0] far_base);
-    place_t place;
-    logic [GX_CPAGE_W-1:0] page;
-    if (tier == GX_TIER_NEAR) begin
-      place.chan = (NN == 2) ? GX_CHAN_W'(frame[0]) : '0;
-      page = near_base + (GX_CPAGE_W'(frame) >> ((NN == 2) ? 1 : 0));
-    end else begin
-      place.chan = GX_CHAN_W'(NN) + ((NF == 2) ? GX_CHAN_W'(frame[0]) : '0);
-      page = far_base + (GX_CPAGE_W'(frame) >> ((NF == 2) ? 1 : 0));
-    end
-    place.caddr = {page, line};
-    return place;
-  endfunction
-
   gx_xlate_action_e action;
   logic fill_locked;
   logic [GX_TLINE_W-1:0] tline;
   logic [GX_SET_W-1:0] set;
   logic [GX_SLOT_IN_TLINE_W-1:0] entry_slot;
   logic host_op;
-  logic lookup_op;
   logic replay;
-  logic [MSHRS-1:0] match_vector;
-  logic previous_match;
-  logic matched;
   logic [GX_MSHR_W-1:0] match_index;
-  logic host_parked;
-  logic can_alloc;
   logic last_replay;
   logic fill_request;
   logic host_execute;
   logic op_write;
   gx_entry_t op_entry;
 
-  logic previous_alloc;
-  logic [GX_MSHR_W-1:0] previous_alloc_index;
-  logic [HOSTS-1:0][COUNT_W-1:0] line_count;
-
-  gx_tier_e dest_tier;
-  logic [GX_FRAME_W-1:0] dest_frame;
-  logic in_slot;
-  logic token_bypass;
-  logic line_copying;
-  logic line_copied;
   logic pair;
   logic held;
-  place_t source_place;
-  place_t dest_place;
-  place_t token_place;
+  logic [GX_CHAN_W-1:0] source_chan;
+  logic [GX_CADDR_W-1:0] source_caddr;
+  logic [GX_CHAN_W-1:0] dest_chan;
+  logic [GX_CADDR_W-1:0] dest_caddr;
+  logic [GX_CHAN_W-1:0] token_chan;
+  logic [GX_CADDR_W-1:0] token_caddr;
   logic install_ok;
   gx_entry_t new_entry;
   logic install_op;
@@ -215,7 +177,8 @@ module gx_remap_xlate
   logic victim_push;
   logic [GX_ENTRIES_PER_TLINE-1:0] accessed_mask;
   logic [GX_ENTRIES_PER_TLINE-1:0] cold_mask;
-  logic [GX_CHAN_W-1:0] touch_chan;
+  logic far_access;
+  logic [GX_CHAN_W-1:0] far_chan;
 
   logic [NC-1:0] xq_valid_next;
   gx_xreq_t [NC-1:0] xq_next;
@@ -239,29 +202,8 @@ module gx_remap_xlate
   assign set = tline_set(tline, SET_W);
   assign entry_slot = xlate_op.page[GX_SLOT_IN_TLINE_W-1:0];
   assign host_op = rop_is_host(xlate_op.kind);
-  assign lookup_op = rop_is_lookup(xlate_op.kind);
   assign replay = (xlate_op.source == GX_RSRC_REPLAY);
 
-  // Join an open miss on the same line
-  // The miss allocated by the previous operation is not yet in the match
-  // vector that the way-select stage computed, so it is bypassed here.
-  always_comb begin
-    match_vector = xlate_mshr_match & mshr_valid;
-    previous_match = previous_alloc && xlate_same_line;
-    matched = (match_vector != '0) || previous_match;
-    match_index = previous_alloc_index;
-    if (!previous_match) begin
-      match_index = '0;
-      for (int index = 0; index < MSHRS; index++) begin
-        if (match_vector[index]) begin
-          match_index = GX_MSHR_W'(index);
-        end
-      end
-    end
-  end
-
-  assign host_parked = park_nonempty[host_index(xlate_op.host)];
-  assign can_alloc = alloc_valid && (!host_op || can_alloc_host[host_index(xlate_op.host)]);
   assign last_replay = replay && mshr_last[mshr_index(xlate_op.mshr)] && !xlate_op.error;
 
   // Take the entry of a request that a fill carries from the installed line
@@ -270,56 +212,28 @@ module gx_remap_xlate
   assign op_entry = fill_request ? fill_data[entry_slot] : xlate_entry;
 
   // Decide what the operation does
-  always_comb begin
-    action = GX_ACT_NONE;
-    if (xlate_valid) begin
-      case (xlate_op.kind)
-        GX_ROP_READ, GX_ROP_WRITE, GX_ROP_INSTALL, GX_ROP_COMMIT, GX_ROP_ABORT, GX_ROP_VISIT: begin
-          if (replay) begin
-            action = xlate_op.error ? GX_ACT_ERROR : GX_ACT_EXECUTE;
-          end else if (host_op && xlate_op.source == GX_RSRC_NEW && host_parked) begin
-            action = GX_ACT_PARK;
-          end else if (matched) begin
-            action = GX_ACT_JOIN;
-          end else if (xlate_hit) begin
-            action = GX_ACT_EXECUTE;
-          end else if (can_alloc) begin
-            action = GX_ACT_ALLOC;
-          end else if (xlate_op.source == GX_RSRC_PARK) begin
-            action = GX_ACT_STAY;
-          end else begin
-            action = GX_ACT_PARK;
-          end
-        end
-        GX_ROP_TOKEN: action = GX_ACT_TOKEN;
-        GX_ROP_FILL: begin
-          // A set whose every way holds a locked line can never take the
-          // fill, so its waiting operations fail as on a failed table read.
-          if (xlate_op.error || fill_locked) begin
-            action = GX_ACT_FILL_ERROR;
-          end else if (xlate_victim_found) begin
-            action = GX_ACT_INSTALL;
-          end else begin
-            action = GX_ACT_BOUNCE;
-          end
-        end
-        GX_ROP_RELOCK: begin
-          // A newer write-back of the line makes this copy stale, and an open
-          // miss on the line takes its data from this buffer entry.
-          if (!buffer_newest[buffer_index(xlate_op.buffer)] || (!xlate_hit && matched)) begin
-            action = GX_ACT_SKIP;
-          end else if (xlate_hit) begin
-            action = GX_ACT_LOCK;
-          end else if (xlate_victim_found) begin
-            action = GX_ACT_INSTALL;
-          end else begin
-            action = GX_ACT_BOUNCE;
-          end
-        end
-        default: action = GX_ACT_NONE;
-      endcase
-    end
-  end
+  gx_remap_xlate_action #(
+      .CFG(CFG)
+  ) u_action (
+      .clk(clk),
+      .rst_n(rst_n),
+      .xlate_valid(xlate_valid),
+      .xlate_op(xlate_op),
+      .xlate_hit(xlate_hit),
+      .xlate_victim_found(xlate_victim_found),
+      .xlate_set_locked(xlate_set_locked),
+      .xlate_mshr_match(xlate_mshr_match),
+      .xlate_same_line(xlate_same_line),
+      .mshr_valid(mshr_valid),
+      .alloc_valid(alloc_valid),
+      .alloc_index(alloc_index),
+      .can_alloc_host(can_alloc_host),
+      .park_nonempty(park_nonempty),
+      .buffer_newest(buffer_newest),
+      .action(action),
+      .match_index(match_index),
+      .fill_locked(fill_locked)
+  );
 
   assign host_execute = (action == GX_ACT_EXECUTE && host_op)
       || (action == GX_ACT_INSTALL && fill_request);
@@ -331,35 +245,35 @@ module gx_remap_xlate
     end
   end
 
-  // Read the migration state of the page
-  // A token translated in the previous cycle is not yet in the slot view, so
-  // the registered event is bypassed.
-  always_comb begin
-    dest_tier = slot_view[slot_index(xlate_slot)].dst_tier;
-    dest_frame = slot_view[slot_index(xlate_slot)].dst_frame;
-    in_slot = xlate_slot_hit && slot_view[slot_index(xlate_slot)].active && op_entry.migrating;
-    token_bypass = mev_valid && mev.kind == GX_MEV_TOKEN && mev.slot == xlate_slot
-        && mev.line == xlate_op.line;
-    line_copying = slot_view[slot_index(xlate_slot)].copying[xlate_op.line] || token_bypass;
-    line_copied = slot_view[slot_index(xlate_slot)].copied[xlate_op.line];
-    pair = op_write && in_slot && (line_copying || line_copied);
-    held = pair && !line_copied;
-    source_place =
-        frame_place(op_entry.tier, op_entry.frame, xlate_op.line, regs.near_base, regs.far_base);
-    dest_place = frame_place(dest_tier, dest_frame, xlate_op.line, regs.near_base, regs.far_base);
-    token_place = frame_place(
-      slot_view[slot_index(
-        xlate_op.slot
-      )].src_tier,
-      slot_view[slot_index(
-        xlate_op.slot
-      )].src_frame,
-      xlate_op.line,
-      regs.near_base,
-      regs.far_base
-    );
-    install_ok = (xlate_entry.tier != xlate_op.dst_tier) && !xlate_entry.migrating;
-  end
+  // Place the source, the destination and a token
+  gx_remap_xlate_place #(
+      .CFG(CFG)
+  ) u_place (
+      .regs(regs),
+      .op_line(xlate_op.line),
+      .op_slot(xlate_op.slot),
+      .entry_tier(op_entry.tier),
+      .entry_frame(op_entry.frame),
+      .entry_migrating(op_entry.migrating),
+      .write(op_write),
+      .page_slot_hit(xlate_slot_hit),
+      .page_slot(xlate_slot),
+      .slot_view(slot_view),
+      .mev_valid(mev_valid),
+      .mev(mev),
+      .pair(pair),
+      .held(held),
+      .source_chan(source_chan),
+      .source_caddr(source_caddr),
+      .dest_chan(dest_chan),
+      .dest_caddr(dest_caddr),
+      .token_chan(token_chan),
+      .token_caddr(token_caddr),
+      .far_access(far_access),
+      .far_chan(far_chan)
+  );
+
+  assign install_ok = (xlate_entry.tier != xlate_op.dst_tier) && !xlate_entry.migrating;
 
   // Access bits and cold entries of the line
   always_comb begin
@@ -521,10 +435,10 @@ module gx_remap_xlate
 
       GX_ACT_TOKEN: begin
         request.kind = GX_XQ_TOKEN;
-        request.caddr = token_place.caddr;
+        request.caddr = token_caddr;
         request.slot = xlate_op.slot;
-        xq_valid_next[chan_index(token_place.chan)] = 1'b1;
-        xq_next[chan_index(token_place.chan)] = request;
+        xq_valid_next[chan_index(token_chan)] = 1'b1;
+        xq_next[chan_index(token_chan)] = request;
         mev_valid_next = 1'b1;
         mev_next.kind = GX_MEV_TOKEN;
       end
@@ -586,17 +500,17 @@ module gx_remap_xlate
     // Translate a host read or write, also one that a fill carries
     if (host_execute) begin
       request.kind = op_write ? GX_XQ_WRITE : GX_XQ_READ;
-      request.caddr = source_place.caddr;
+      request.caddr = source_caddr;
       request.pair = pair;
       request.held = held;
       request.slot = pair ? xlate_slot : '0;
-      xq_valid_next[chan_index(source_place.chan)] = 1'b1;
-      xq_next[chan_index(source_place.chan)] = request;
+      xq_valid_next[chan_index(source_chan)] = 1'b1;
+      xq_next[chan_index(source_chan)] = request;
       if (pair) begin
-        request.caddr = dest_place.caddr;
+        request.caddr = dest_caddr;
         request.dest = 1'b1;
-        xq_valid_next[chan_index(dest_place.chan)] = 1'b1;
-        xq_next[chan_index(dest_place.chan)] = request;
+        xq_valid_next[chan_index(dest_chan)] = 1'b1;
+        xq_next[chan_index(dest_chan)] = request;
       end
       epoch_add_next = pair ? 2'd2 : 2'd1;
       xq_return_next[host_index(xlate_op.host)] = (op_write && !pair) ? 2'd1 : 2'd0;
@@ -628,18 +542,12 @@ module gx_remap_xlate
   end
 
   // Far access of a host request
-  // A mirrored write counts once, on its source frame when that is far.
   always_comb begin
-    touch_chan = (op_entry.tier == GX_TIER_FAR) ? source_place.chan : dest_place.chan;
-    touch_valid_next = host_execute
-        && (op_entry.tier == GX_TIER_FAR || (pair && dest_tier == GX_TIER_FAR));
+    touch_valid_next = host_execute && far_access;
     touch_next.host = xlate_op.host;
     touch_next.page = xlate_op.page;
-    touch_next.far_chan = touch_chan - GX_CHAN_W'(NN);
+    touch_next.far_chan = far_chan;
   end
-
-  assign fill_locked = xlate_op.kind == GX_ROP_FILL && !xlate_op.error && !xlate_victim_found
-      && xlate_set_locked;
 
   // Report a fill that found its set locked
   always_ff @(posedge clk or negedge rst_n) begin
@@ -669,39 +577,20 @@ module gx_remap_xlate
   assign push_data = xlate_line;
 
   // Lines held by each host
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      line_count <= '0;
-    end else if (invalidate) begin
-      line_count <= '0;
-    end else if (action == GX_ACT_INSTALL) begin
-      for (int host = 0; host < HOSTS; host++) begin
-        line_count[host] <= line_count[host]
-            + COUNT_W'(xlate_op.host == GX_HOST_W'(host))
-            - COUNT_W'(xlate_way_valid && xlate_way_owner == GX_HOST_W'(host));
-      end
-    end
-  end
-
-  always_comb begin
-    for (int host = 0; host < HOSTS; host++) begin
-      at_quota[host] = (regs.host[host].line_quota != '0)
-          && (32'(line_count[host]) >= 32'(regs.host[host].line_quota));
-      over_quota[host] = (regs.host[host].line_quota != '0)
-          && (32'(line_count[host]) > 32'(regs.host[host].line_quota));
-    end
-  end
-
-  // Remember the miss allocated last
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      previous_alloc <= 1'b0;
-      previous_alloc_index <= '0;
-    end else begin
-      previous_alloc <= (action == GX_ACT_ALLOC);
-      previous_alloc_index <= alloc_index;
-    end
-  end
+  gx_remap_quota #(
+      .CFG(CFG)
+  ) u_quota (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs(regs),
+      .invalidate(invalidate),
+      .install(action == GX_ACT_INSTALL),
+      .install_host(xlate_op.host),
+      .victim_valid(xlate_way_valid),
+      .victim_owner(xlate_way_owner),
+      .at_quota(at_quota),
+      .over_quota(over_quota)
+  );
 
   // Output registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -794,27 +683,12 @@ module gx_remap_xlate
     end
   end
 
-  a_replay_hits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    xlate_valid && replay && !xlate_op.error && lookup_op |-> xlate_hit);
-
-  a_fill_misses :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    xlate_valid && xlate_op.kind == GX_ROP_FILL && !xlate_op.error |-> !xlate_hit);
-
-  a_migration_never_parks :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    xlate_valid && !host_op && lookup_op |-> action != GX_ACT_PARK);
-
   a_pair_on_two_channels :
   assert property (@(posedge clk) disable iff (!rst_n)
-    action == GX_ACT_EXECUTE && pair |-> source_place.chan != dest_place.chan);
+    action == GX_ACT_EXECUTE && pair |-> source_chan != dest_chan);
 
   a_terr_space :
   assert property (@(posedge clk) disable iff (!rst_n) (terr_push & ~terr_push_ready) == '0);
-
-  a_every_kind_acts :
-  assert property (@(posedge clk) disable iff (!rst_n) xlate_valid |-> action != GX_ACT_NONE);
 
   a_visit_reports_alone :
   assert property (@(posedge clk) disable iff (!rst_n)

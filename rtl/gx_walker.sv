@@ -96,14 +96,11 @@ module gx_walker
   localparam int unsigned SET_W = $clog2(CFG.sets);
   localparam int unsigned CHAN_SHIFT = (NN == 2) ? 1 : 0;
   localparam int unsigned INDEX_W = GX_SOURCE_W - 2 - GX_BANK_W;
-  localparam int unsigned STEP_W = GX_TLINE_W + 1 - ((CFG.banks == 1) ? 0 : 2);
   localparam int unsigned FAULT_DEPTH = 2;
 
   // An init write carries the low bits of its step in the source index,
   // above every buffer index
   localparam int unsigned INIT_TAG_W = INDEX_W - 1;
-  localparam int unsigned INIT_TAGS = 1 << INIT_TAG_W;
-  localparam int unsigned STEP_HIGH_W = STEP_W - INIT_TAG_W;
 
   localparam int unsigned MSHRS = CFG.mshrs;
   localparam int unsigned MSHR_INDEX_W = (MSHRS > 1) ? $clog2(MSHRS) : 1;
@@ -165,20 +162,13 @@ module gx_walker
   logic [GX_SET_W-1:0] relock_set;
 
   logic init_active;
-  logic [GX_TLINE_W:0] init_lines;
-  logic [STEP_W-1:0] init_step;
-  logic [GX_TLINE_W:0] init_line_wide;
   logic [GX_TLINE_W-1:0] init_line;
   logic init_line_valid;
-  logic init_steps_done;
-  logic [GX_TLINE_W:0] init_outstanding;
   logic init_issue;
   logic [NN-1:0] init_chan_match;
-  logic [INIT_TAGS-1:0] init_busy;
   logic init_step_free;
   logic [INIT_TAG_W-1:0] init_tag;
-  logic [STEP_W-1:0] init_last;
-  logic [STEP_HIGH_W-1:0] init_last_high_less;
+  logic [NN-1:0][INIT_TAG_W-1:0] init_response_tag;
   logic [NN-1:0][GX_TLINE_W-1:0] init_fault_line;
 
   logic [NN-1:0] fault_push;
@@ -377,21 +367,35 @@ module gx_walker
   end
 
   // Table init walk
-  // Step j of bank b writes table line {j, b ^ j[1:0] ^ j[3:2]}, which is
-  // exactly the line of hash b among the four lines of that step.
-  if (CFG.banks == 1) begin : g_init_one_bank
-    assign init_line_wide  = init_step;
-    assign init_steps_done = init_line_wide >= init_lines;
-  end else begin : g_init_banks
-    assign init_line_wide  = {init_step, GX_BANK_W'(BANK) ^ init_step[1:0] ^ init_step[3:2]};
-    assign init_steps_done = {init_step, 2'b00} >= init_lines;
-  end
+  assign init_issue = (load_init != '0);
 
   always_comb begin
-    init_line = init_line_wide[GX_TLINE_W-1:0];
-    init_line_valid = !init_steps_done && init_line_wide < init_lines;
-    init_tag = init_step[INIT_TAG_W-1:0];
-    init_step_free = !init_busy[init_tag];
+    for (int chan = 0; chan < NN; chan++) begin
+      init_response_tag[chan] = cres[chan].source[INIT_TAG_W-1:0];
+    end
+  end
+
+  gx_walker_init #(
+      .CFG (CFG),
+      .BANK(BANK)
+  ) u_init (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pool_pages(regs.pool_pages),
+      .init_start(init_start),
+      .init_active(init_active),
+      .init_done(init_done),
+      .init_line(init_line),
+      .init_line_valid(init_line_valid),
+      .init_tag(init_tag),
+      .init_step_free(init_step_free),
+      .init_issue(init_issue),
+      .init_response(init_response),
+      .response_tag(init_response_tag),
+      .init_fault_line(init_fault_line)
+  );
+
+  always_comb begin
     for (int chan = 0; chan < NN; chan++) begin
       init_chan_match[chan] = table_chan(init_line[0]) == GX_NEAR_W'(chan);
     end
@@ -535,27 +539,6 @@ module gx_walker
     end
   end
 
-  // Step of a failed init write
-  // At most one write per tag is in flight, so the step is the latest one
-  // issued with the tag of the response. The top bit of the step lies past
-  // every table line.
-  always_comb begin
-    for (int chan = 0; chan < NN; chan++) begin
-      logic [INIT_TAG_W-1:0] tag;
-      logic [STEP_W-1:0] step;
-      tag = cres[chan].source[INIT_TAG_W-1:0];
-      step = {
-        (tag > init_last[INIT_TAG_W-1:0]) ? init_last_high_less : init_last[STEP_W-1:INIT_TAG_W],
-        tag
-      };
-      if (CFG.banks == 1) begin
-        init_fault_line[chan] = GX_TLINE_W'(step);
-      end else begin
-        init_fault_line[chan] = GX_TLINE_W'({step, GX_BANK_W'(BANK) ^ step[1:0] ^ step[3:2]});
-      end
-    end
-  end
-
   // Write failures are fatal
   assign fatal_set = ((response_valid & response_error) != '0) || (init_error != '0);
 
@@ -644,69 +627,6 @@ module gx_walker
     end
   end
 
-  // Init state
-  assign init_issue = (load_init != '0);
-
-  // Init writes in flight, by tag
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_busy <= '0;
-    end else if (init_start) begin
-      init_busy <= '0;
-    end else begin
-      for (int tag = 0; tag < INIT_TAGS; tag++) begin
-        logic done;
-        done = 1'b0;
-        for (int chan = 0; chan < NN; chan++) begin
-          if (init_response[chan] && cres[chan].source[INIT_TAG_W-1:0] == INIT_TAG_W'(tag)) begin
-            done = 1'b1;
-          end
-        end
-        if (init_issue && init_tag == INIT_TAG_W'(tag)) begin
-          init_busy[tag] <= 1'b1;
-        end else if (done) begin
-          init_busy[tag] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_active <= 1'b0;
-      init_done <= 1'b0;
-      init_lines <= '0;
-      init_step <= '0;
-      init_outstanding <= '0;
-      init_last <= '0;
-      init_last_high_less <= '0;
-    end else if (init_start) begin
-      init_active <= 1'b1;
-      init_done <= 1'b0;
-      init_lines <= (GX_TLINE_W + 1)'((regs.pool_pages + 30'(15)) >> GX_SLOT_IN_TLINE_W);
-      init_step <= '0;
-      init_outstanding <= '0;
-      init_last <= '0;
-      init_last_high_less <= '0;
-    end else begin
-      if (init_active && !init_steps_done && (init_issue || !init_line_valid)) begin
-        init_step <= init_step + STEP_W'(1);
-      end
-      if (init_issue) begin
-        init_last <= init_step;
-        init_last_high_less <= init_step[STEP_W-1:INIT_TAG_W] - STEP_HIGH_W'(1);
-      end
-      init_outstanding <= init_outstanding + (GX_TLINE_W + 1)'(init_issue)
-          - (GX_TLINE_W + 1)'($countones(
-          init_response
-      ));
-      if (init_active && init_steps_done && init_outstanding == '0 && !init_issue) begin
-        init_active <= 1'b0;
-        init_done   <= 1'b1;
-      end
-    end
-  end
-
 `ifndef SYNTHESIS
   a_fetch_free :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -751,19 +671,6 @@ module gx_walker
 
   a_init_one_line :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(load_init));
-
-  a_init_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    init_response != '0 |-> init_outstanding != '0);
-
-  for (genvar chan = 0; chan < NN; chan++) begin : g_init_checks
-    a_init_tag_busy :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      init_response[chan] |-> init_busy[cres[chan].source[INIT_TAG_W-1:0]]);
-  end
-
-  a_init_tag_free :
-  assert property (@(posedge clk) disable iff (!rst_n) init_issue |-> !init_busy[init_tag]);
 
   a_init_idle :
   assert property (@(posedge clk) disable iff (!rst_n) init_start |-> !fetch_valid && !push_valid);

@@ -1556,7 +1556,7 @@ module gx_remap_tb #(
         gx_remap_pkg::GX_ACT_EXECUTE: begin
           cover_pair += int'(dut.u_xlate.pair);
           cover_held += int'(dut.u_xlate.held);
-          cover_token_bypass += int'(dut.u_xlate.pair && dut.u_xlate.token_bypass
+          cover_token_bypass += int'(dut.u_xlate.pair && dut.u_xlate.u_place.token_bypass
                                      && !dut.slot_view[dut.u_xlate.xlate_slot].copying[dut.u_xlate.xlate_op.line]);
           cover_replay += int'(dut.u_xlate.replay);
         end
@@ -1574,7 +1574,7 @@ module gx_remap_tb #(
         default: begin
         end
       endcase
-      cover_alloc_bypass += int'(dut.u_xlate.previous_match);
+      cover_alloc_bypass += int'(dut.u_xlate.u_action.previous_match);
       if (dut.u_xlate.xlate_op.kind == gx_remap_pkg::GX_ROP_VISIT) begin
         cover_visit_hit += int'(dut.u_xlate.action == gx_remap_pkg::GX_ACT_EXECUTE
                                 && !dut.u_xlate.replay);
@@ -1663,7 +1663,7 @@ module gx_remap_tb #(
         fill_request_count++;
         last_fill_request_cycle = cycle;
         cover_fill_pair += int'(dut.u_xlate.pair);
-        cover_fill_bypass += int'(dut.u_xlate.pair && dut.u_xlate.token_bypass);
+        cover_fill_bypass += int'(dut.u_xlate.pair && dut.u_xlate.u_place.token_bypass);
       end
 
       // A fill that carries its request is charged three grants, and one is
