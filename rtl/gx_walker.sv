@@ -112,6 +112,7 @@ module gx_walker
 
   logic fetch_push;
   logic [MSHRS-1:0] fetch_pending;
+  logic [MSHRS-1:0][GX_NEAR_W-1:0] fetch_chan;
   fetch_t [MSHRS-1:0] fetch_entry;
   logic [MSHRS-1:0] fetch_accept;
   logic [NN-1:0][MSHRS-1:0] fetch_eligible;
@@ -202,7 +203,7 @@ module gx_walker
   assign buffer_hit_mshr = fetch_mshr;
   assign buffer_hit_index = lookup_index;
 
-  // Table reads waiting, one flag per MSHR
+  // Table reads waiting, one flag and channel per MSHR
   // A read stays pending until the class accepts it. A read refused because
   // its host's class queue is full can be replaced in the channel register by
   // the read of another host, so one host's full queue never holds back the
@@ -219,11 +220,13 @@ module gx_walker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_pending <= '0;
+      fetch_chan    <= '0;
       fetch_entry   <= '0;
     end else begin
       for (int mshr = 0; mshr < MSHRS; mshr++) begin
         if (fetch_push && fetch_mshr[MSHR_INDEX_W-1:0] == MSHR_INDEX_W'(mshr)) begin
           fetch_pending[mshr] <= 1'b1;
+          fetch_chan[mshr]    <= table_chan(fetch_tline[0]);
           fetch_entry[mshr]   <= '{tline: fetch_tline, host: fetch_host};
         end else if (fetch_accept[mshr]) begin
           fetch_pending[mshr] <= 1'b0;
@@ -243,7 +246,7 @@ module gx_walker
           && !creq_host_ready[chan][creq[chan].charge_host[gx_log2(CFG.hosts)-1:0]];
       for (int mshr = 0; mshr < MSHRS; mshr++) begin
         fetch_eligible[chan][mshr] = fetch_pending[mshr] &&
-            table_chan(fetch_entry[mshr].tline[0]) == GX_NEAR_W'(chan) &&
+            fetch_chan[mshr] == GX_NEAR_W'(chan) &&
             creq_host_ready[chan][fetch_entry[mshr].host[gx_log2(CFG.hosts)-1:0]] &&
             !(read_shown[chan] && read_shown_mshr[chan] == MSHR_INDEX_W'(mshr));
       end
@@ -634,6 +637,14 @@ module gx_walker
 
   a_fetch_mshr_range :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_push |-> int'(fetch_mshr) < MSHRS);
+
+  for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_fetch_checks
+    a_fetch_chan_of_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_pending[mshr] |-> fetch_chan[mshr] == table_chan(
+        fetch_entry[mshr].tline[0]
+    ));
+  end
 
   for (genvar chan = 0; chan < NN; chan++) begin : g_creq_checks
     a_creq_stable :
