@@ -3,5 +3,8 @@ rtl/gx_csr_file.sv
 rtl/gx_fault_log.sv
 rtl/gx_csr.sv
 rtl/gx_policy_quota.sv
+rtl/gx_policy_flags.sv
+rtl/gx_policy_threshold.sv
 rtl/gx_policy_auto.sv
+rtl/gx_policy_command.sv
 rtl/gx_policy.sv

@@ -66,24 +66,12 @@ module gx_policy
   localparam int unsigned HOST_INDEX_W = gx_log2(HOSTS);
   localparam int unsigned PENDING_W = $clog2(SLOTS + 1);
   localparam int unsigned SUM_W = GX_COUNT_W + GX_HOST_W;
-  localparam int unsigned COMPARE_W = SUM_W + 1;
 
   // Cycles from a change of occupancy, moves in flight or reservations until
   // the sums read by the select stage are current: the occupied sum, the
   // shortfall, two adder levels and the total.
   localparam int unsigned SETTLE = 5;
   localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
-
-  typedef enum logic [3:0] {
-    STATE_IDLE,
-    STATE_LOOKUP,
-    STATE_RESOLVE,
-    STATE_SELECT,
-    STATE_DECIDE,
-    STATE_ISSUE,
-    STATE_WAIT,
-    STATE_REPLY
-  } state_e;
 
   // Lowest set bit of a vector, as an index
   function automatic logic [SLOT_INDEX_W-1:0] slot_encode(logic [SLOTS-1:0] vector);
@@ -97,17 +85,6 @@ module gx_policy
     return index;
   endfunction
 
-  function automatic logic [PIN_INDEX_W-1:0] pin_encode(logic [PINS-1:0] vector);
-    logic [PIN_INDEX_W-1:0] index;
-    index = '0;
-    for (int pin = PINS - 1; pin >= 0; pin--) begin
-      if (vector[pin]) begin
-        index = PIN_INDEX_W'(pin);
-      end
-    end
-    return index;
-  endfunction
-
   function automatic gx_cmd_status_e done_status(gx_mdone_status_e status);
     if (status == GX_MDONE_COMMITTED || status == GX_MDONE_IN_PLACE) begin
       return GX_CMD_DONE;
@@ -115,54 +92,17 @@ module gx_policy
     return GX_CMD_FAILED;
   endfunction
 
-  // Local copy of the pool ranges
-  logic [GX_POOL_PAGE_W-1:0] pool_base[HOSTS];
-  logic [GX_POOL_PAGE_W:0] pool_pages[HOSTS];
-
   // Command pipeline
-  state_e state;
   gx_cmd_t command;
-  logic [GX_POOL_PAGE_W:0] range_offset[HOSTS];
-  logic [PINS-1:0] pin_match;
-  logic [SLOTS-1:0] flight_match;
-  logic owner_valid;
   logic [GX_HOST_W-1:0] owner;
-  logic pin_hit;
-  logic [PIN_INDEX_W-1:0] pin_index;
-  logic pin_full;
-  logic [PIN_INDEX_W-1:0] pin_free_index;
-  logic flight_hit;
-  logic [SLOT_INDEX_W-1:0] flight_index;
-  logic flight_full;
-  logic [SLOT_INDEX_W-1:0] flight_free_index;
-  logic [HOSTS-1:0] in_range;
-  logic [GX_HOST_W-1:0] target_host;
-  logic [HOST_INDEX_W-1:0] target_index;
-  logic target_invalid;
-  logic [GX_COUNT_W-1:0] target_occupancy;
-  logic [GX_COUNT_W:0] target_occupied;
-  logic [GX_COUNT_W-1:0] target_reservation;
-  logic [GX_COUNT_W-1:0] target_cap;
-  logic [PENDING_W-1:0] target_pending_far;
-  logic [GX_COUNT_W-1:0] target_shortfall;
-  logic [SUM_W-1:0] shortfall_total;
-  logic [SUM_W-1:0] other_reservations;
-  logic [SETTLE_W-1:0] settle;
-  gx_cmd_status_e reply_status;
-  logic reply_fire;
-
-  // Decision
-  logic can_request;
-  logic cap_room;
-  logic pool_room;
-  logic demote_below_reserve;
-  logic quota_over_frames;
-  state_e decide_next;
-  gx_cmd_status_e decide_status;
-  logic decide_issue;
-  logic decide_quota;
-  logic decide_unpin;
   gx_tier_e issue_tier;
+  logic [PIN_INDEX_W-1:0] pin_index;
+  logic [PIN_INDEX_W-1:0] pin_free_index;
+  logic [SLOT_INDEX_W-1:0] flight_free_index;
+  logic quota_valid;
+  logic unpin_valid;
+  logic reply_fire;
+  gx_cmd_status_e reply_status;
 
   // Per-host accounting
   logic [GX_COUNT_W-1:0] occupancy[HOSTS];
@@ -176,13 +116,13 @@ module gx_policy
   logic [SUM_W-1:0] shortfall_sum;
   logic [SUM_W-1:0] reservation_total;
   logic [GX_COUNT_W-1:0] headroom[HOSTS];
-  logic quota_valid;
   logic spend_valid;
 
   // Requests from the command path and the automatic path
   logic command_issue;
   logic command_quiet;
-  logic select_ready;
+  logic [SETTLE_W-1:0] settle;
+  logic settled;
   logic issue_possible;
   logic issue_allowed;
   logic auto_valid;
@@ -223,248 +163,54 @@ module gx_policy
   logic done_committed;
   logic done_failed_pin;
 
-  // Take a command
-  assign cmd_ready = (state == STATE_IDLE);
-
-  // Copy the pool ranges
-  // The register file fans out across the block, so the range compare starts
-  // from flops of its own. A range write reaches them long before a command
-  // written after it reaches the look-up.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int host = 0; host < HOSTS; host++) begin
-        pool_base[host]  <= '0;
-        pool_pages[host] <= '0;
-      end
-    end else begin
-      for (int host = 0; host < HOSTS; host++) begin
-        pool_base[host]  <= regs.host[host].pool_base;
-        pool_pages[host] <= regs.host[host].pool_pages;
-      end
-    end
-  end
-
-  // Look up owner, pins and flights
-  always_ff @(posedge clk) begin
-    if (state == STATE_LOOKUP) begin
-      for (int host = 0; host < HOSTS; host++) begin
-        range_offset[host] <= {1'b0, command.page} - {1'b0, pool_base[host]};
-      end
-      for (int pin = 0; pin < PINS; pin++) begin
-        pin_match[pin] <= pin_valid[pin] && pin_page[pin] == command.page;
-      end
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        flight_match[slot] <= flight_valid[slot] && flight_page[slot] == command.page;
-      end
-    end
-  end
-
-  // Resolve the look-ups
-  // The pin and flight tables only lose entries outside this pipeline, so a
-  // free index found here is still free when the decision uses it.
-  always_comb begin
-    for (int host = 0; host < HOSTS; host++) begin
-      in_range[host] = !range_offset[host][GX_POOL_PAGE_W] &&
-          ({1'b0, range_offset[host][GX_POOL_PAGE_W-1:0]} < pool_pages[host]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state == STATE_RESOLVE) begin
-      owner_valid <= |in_range;
-      owner <= '0;
-      for (int host = HOSTS - 1; host >= 0; host--) begin
-        if (in_range[host]) begin
-          owner <= GX_HOST_W'(host);
-        end
-      end
-      pin_hit <= |pin_match;
-      pin_index <= pin_encode(pin_match);
-      pin_full <= &pin_valid;
-      pin_free_index <= pin_encode(~pin_valid);
-      flight_hit <= |flight_match;
-      flight_index <= slot_encode(flight_match);
-      flight_full <= &flight_valid;
-      flight_free_index <= slot_encode(~flight_valid);
-    end
-  end
-
-  // Select the target host
-  // The quota command names its host; the others act on the page owner.
-  always_comb begin
-    target_host = (command.op == GX_CMD_QUOTA) ? command.host : owner;
-    target_invalid = 32'(target_host) >= HOSTS;
-    target_index = target_host[HOST_INDEX_W-1:0];
-  end
-
-  // An automatic request still waiting for the migration engine holds the
-  // port, so a command decides only once it has gone.
-  assign select_ready = settle == '0 && !mreq_valid;
-
-  always_ff @(posedge clk) begin
-    if (state == STATE_SELECT && select_ready) begin
-      if (target_invalid) begin
-        target_occupancy <= '0;
-        target_occupied <= '0;
-        target_reservation <= '0;
-        target_cap <= '0;
-        target_pending_far <= '0;
-        target_shortfall <= '0;
-        other_reservations <= reservation_total;
-      end else begin
-        target_occupancy <= occupancy[target_index];
-        target_occupied <= occupied[target_index];
-        target_reservation <= reservation[target_index];
-        target_cap <= cap[target_index];
-        target_pending_far <= pending_far[target_index];
-        target_shortfall <= shortfall[target_host];
-        other_reservations <= reservation_total - SUM_W'(reservation[target_index]);
-      end
-      shortfall_total <= shortfall_sum;
-    end
-  end
-
-  // Decide
-  // Headroom is min(C - (O + N), free_near - other hosts' shortfall), so one
-  // frame of headroom needs O + N < C and free_near + own shortfall > total.
-  assign can_request = regs.enable && !fatal && !flight_full;
-  assign cap_room = COMPARE_W'(target_occupied) < COMPARE_W'(target_cap);
-  assign pool_room = COMPARE_W'(free_near) + COMPARE_W'(target_shortfall) >
-      COMPARE_W'(shortfall_total);
-  assign demote_below_reserve = COMPARE_W'(target_occupancy) <=
-      COMPARE_W'(target_reservation) + COMPARE_W'(target_pending_far);
-  assign quota_over_frames = COMPARE_W'(other_reservations) + COMPARE_W'(command.reserve) >
-      COMPARE_W'(regs.near_frames) || command.cap > regs.near_frames;
-
-  always_comb begin
-    decide_next = STATE_REPLY;
-    decide_status = GX_CMD_DONE;
-    decide_issue = 1'b0;
-    decide_quota = 1'b0;
-    decide_unpin = 1'b0;
-    issue_tier = GX_TIER_FAR;
-    case (command.op)
-      GX_CMD_PIN: begin
-        issue_tier = command.tier;
-        if (!owner_valid) begin
-          decide_status = GX_CMD_UNKNOWN_PAGE;
-        end else if (pin_hit) begin
-          decide_status = GX_CMD_PINNED;
-        end else if (flight_hit) begin
-          decide_next = STATE_WAIT;
-        end else if (!can_request) begin
-          decide_status = GX_CMD_BUSY;
-        end else if (pin_full) begin
-          decide_status = GX_CMD_PIN_FULL;
-        end else if (command.tier == GX_TIER_NEAR && !(cap_room && pool_room)) begin
-          decide_status = GX_CMD_INFEASIBLE;
-        end else begin
-          decide_next  = STATE_ISSUE;
-          decide_issue = 1'b1;
-        end
-      end
-      GX_CMD_UNPIN: begin
-        if (flight_hit) begin
-          decide_next = STATE_WAIT;
-        end else if (!pin_hit) begin
-          decide_status = GX_CMD_UNKNOWN_PAGE;
-        end else begin
-          decide_unpin = 1'b1;
-        end
-      end
-      GX_CMD_DEMOTE: begin
-        if (!owner_valid) begin
-          decide_status = GX_CMD_UNKNOWN_PAGE;
-        end else if (pin_hit) begin
-          decide_status = GX_CMD_PINNED;
-        end else if (flight_hit || !can_request) begin
-          decide_status = GX_CMD_BUSY;
-        end else if (demote_below_reserve) begin
-          decide_status = GX_CMD_BELOW_RESERVE;
-        end else begin
-          decide_next  = STATE_ISSUE;
-          decide_issue = 1'b1;
-        end
-      end
-      GX_CMD_QUOTA: begin
-        if (target_invalid) begin
-          decide_status = GX_CMD_INFEASIBLE;
-        end else if (command.cap < command.reserve) begin
-          decide_status = GX_CMD_BELOW_RESERVE;
-        end else if (quota_over_frames) begin
-          decide_status = GX_CMD_INFEASIBLE;
-        end else begin
-          decide_quota = 1'b1;
-        end
-      end
-      default: begin
-        decide_status = GX_CMD_FAILED;
-      end
-    endcase
-  end
-
-  // Sequence the command
-  assign reply_fire = (state == STATE_REPLY) && !done_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state <= STATE_IDLE;
-      command <= '0;
-      reply_status <= GX_CMD_DONE;
-    end else begin
-      case (state)
-        STATE_IDLE: begin
-          if (cmd_valid) begin
-            command <= cmd;
-            state   <= STATE_LOOKUP;
-          end
-        end
-        STATE_LOOKUP: begin
-          state <= STATE_RESOLVE;
-        end
-        STATE_RESOLVE: begin
-          state <= STATE_SELECT;
-        end
-        STATE_SELECT: begin
-          if (select_ready) begin
-            state <= STATE_DECIDE;
-          end
-        end
-        STATE_DECIDE: begin
-          state <= decide_next;
-          reply_status <= decide_status;
-        end
-        STATE_ISSUE: begin
-          if (mreq_ready) begin
-            state <= STATE_IDLE;
-          end
-        end
-        STATE_WAIT: begin
-          if (!flight_valid[flight_index]) begin
-            state <= STATE_LOOKUP;
-          end
-        end
-        STATE_REPLY: begin
-          if (reply_fire) begin
-            state <= STATE_IDLE;
-          end
-        end
-        default: begin
-          state <= STATE_IDLE;
-        end
-      endcase
-    end
-  end
+  // Decide software commands
+  gx_policy_command #(
+      .CFG(CFG)
+  ) u_command (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs(regs),
+      .fatal(fatal),
+      .free_near(free_near),
+      .cmd_valid(cmd_valid),
+      .cmd_ready(cmd_ready),
+      .cmd(cmd),
+      .settled(settled),
+      .mreq_valid(mreq_valid),
+      .mreq_ready(mreq_ready),
+      .done_valid(done_valid),
+      .pin_valid(pin_valid),
+      .pin_page(pin_page),
+      .flight_valid(flight_valid),
+      .flight_page(flight_page),
+      .occupancy(occupancy),
+      .occupied(occupied),
+      .reservation(reservation),
+      .cap(cap),
+      .pending_far(pending_far),
+      .shortfall(shortfall),
+      .shortfall_sum(shortfall_sum),
+      .reservation_total(reservation_total),
+      .command(command),
+      .owner(owner),
+      .issue_tier(issue_tier),
+      .pin_index(pin_index),
+      .pin_free_index(pin_free_index),
+      .flight_free_index(flight_free_index),
+      .command_issue(command_issue),
+      .quota_valid(quota_valid),
+      .unpin_valid(unpin_valid),
+      .command_quiet(command_quiet),
+      .reply_fire(reply_fire),
+      .reply_status(reply_status)
+  );
 
   // Drive the migration request
   // Software commands go first: the automatic path issues only while no
   // command is being decided or queued. A command waiting for a migration to
   // end holds back only the commands behind it.
-  assign command_issue = state == STATE_DECIDE && decide_issue;
-  assign command_quiet = ((state == STATE_IDLE || state == STATE_REPLY) && !cmd_valid) ||
-      state == STATE_WAIT;
   assign issue_possible = regs.enable && !fatal && !(&flight_valid);
-  assign issue_allowed = issue_possible && command_quiet && !mreq_valid && settle == '0;
+  assign issue_allowed  = issue_possible && command_quiet && !mreq_valid && settled;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -502,7 +248,7 @@ module gx_policy
   end
 
   // Automatic promotion and demotion
-  assign auto_change = (state == STATE_DECIDE && (decide_issue || decide_quota)) || done_valid ||
+  assign auto_change = command_issue || quota_valid || done_valid ||
       init_start || auto_valid || epoch_advance;
 
   gx_policy_auto #(
@@ -553,13 +299,14 @@ module gx_policy
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settle <= '0;
-    end else if ((state == STATE_DECIDE && (decide_issue || decide_quota)) || done_valid ||
-                 init_start || auto_valid) begin
+    end else if (command_issue || quota_valid || done_valid || init_start || auto_valid) begin
       settle <= SETTLE_W'(SETTLE);
     end else if (settle != '0) begin
       settle <= settle - SETTLE_W'(1);
     end
   end
+
+  assign settled = settle == '0;
 
   // Register a migration end
   always_ff @(posedge clk or negedge rst_n) begin
@@ -634,17 +381,17 @@ module gx_policy
       if (done_valid && done_failed_pin) begin
         pin_valid[flight_pin[done_index]] <= 1'b0;
       end
-      if (state == STATE_DECIDE && decide_unpin) begin
+      if (unpin_valid) begin
         pin_valid[pin_index] <= 1'b0;
       end
-      if (state == STATE_DECIDE && decide_issue && command.op == GX_CMD_PIN) begin
+      if (command_issue && command.op == GX_CMD_PIN) begin
         pin_valid[pin_free_index] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state == STATE_DECIDE && decide_issue && command.op == GX_CMD_PIN) begin
+    if (command_issue && command.op == GX_CMD_PIN) begin
       pin_page[pin_free_index] <= command.page;
     end
   end
@@ -671,7 +418,6 @@ module gx_policy
   end
 
   // Per-host accounting
-  assign quota_valid = state == STATE_DECIDE && decide_quota;
   assign spend_valid = auto_valid && auto_budget;
 
   gx_policy_quota #(
@@ -708,6 +454,10 @@ module gx_policy
       .reservation_total(reservation_total),
       .headroom(headroom)
   );
+
+  // The tier of a command is decided in the command pipeline
+  logic unused_command;
+  assign unused_command = ^command.tier;
 
   // Status
   always_comb begin
@@ -763,10 +513,6 @@ module gx_policy
   assert property (@(posedge clk) disable iff (!rst_n) reply_fire |-> !done_valid);
 
   // Flight table
-  a_issue_has_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    state == STATE_DECIDE && decide_issue |-> !flight_valid[flight_free_index]);
-
   a_insert_has_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
     insert_valid |-> !flight_valid[insert_index]);
@@ -781,11 +527,6 @@ module gx_policy
   a_forget_promotion :
   assert property (@(posedge clk) disable iff (!rst_n)
     forget_valid |-> done_tier == GX_TIER_NEAR && (done_auto || flight_op[done_index] == GX_CMD_PIN));
-
-  a_issue_pin_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    state == STATE_DECIDE && decide_issue && command.op == GX_CMD_PIN |->
-        !pin_valid[pin_free_index]);
 
   for (genvar first = 0; first < SLOTS; first++) begin : g_flight_unique
     for (genvar second = first + 1; second < SLOTS; second++) begin : g_pair

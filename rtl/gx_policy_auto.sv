@@ -66,14 +66,8 @@ module gx_policy_auto
   localparam int unsigned PINS = CFG.pin_entries;
   localparam int unsigned CANDIDATES = CFG.candidates;
   localparam int unsigned HOST_INDEX_W = gx_log2(HOSTS);
-  localparam int unsigned PENDING_W = $clog2(SLOTS + 1);
-  localparam int unsigned MOVES_W = PENDING_W + 1;
-  localparam int unsigned MARGIN_W = GX_COUNT_W + 1;
   localparam int unsigned BIN_W = 5;
-  localparam int unsigned ROOM_W = GX_HIST_W + 1;
   localparam int unsigned PERIOD_LOG2_MAX = 26;
-  localparam int unsigned PERIOD_LOG2_MIN = 12;
-  localparam int unsigned FLOOR_SHIFT = 4;
 
   // Ended promotions that the tracker has not yet confirmed. The tracker
   // confirms two cycles after the forget, so at most two wait at a time.
@@ -89,75 +83,27 @@ module gx_policy_auto
   localparam logic [5:0] LAST_CANDIDATE = 6'(CANDIDATES - 1);
   localparam logic [BIN_W-1:0] NO_THRESHOLD = BIN_W'(GX_HIST_BINS);
 
-  // The tracker shows the finished histograms a few cycles after the advance,
-  // once its sketch pipelines have turned over, so the threshold scan starts
-  // this many cycles after it. An assertion checks that the histograms hold
-  // still from then on.
-  localparam int unsigned HIST_LAG = 16;
-  localparam int unsigned LAG_W = $clog2(HIST_LAG + 1);
-
-  // Cycles from a change of the policy engine's counters until the headroom
-  // read here is current: counter, occupied sum, shortfall, two adder levels,
-  // shortfall total, free margin, per-host pool margin and headroom. The host
-  // flags take three (counter, operand sums and compare), well inside this.
-  localparam int unsigned SETTLE = 8;
-  localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
-
   typedef enum logic [1:0] {
     KIND_HOT,
     KIND_CAP,
     KIND_SWAP
   } kind_e;
 
-  // Lowest bin whose count fits, or 16
-  function automatic logic [BIN_W-1:0] first_fit(logic [GX_HIST_BINS-1:0] fitting);
-    logic [BIN_W-1:0] bin;
-    bin = NO_THRESHOLD;
-    for (int index = GX_HIST_BINS - 1; index >= 0; index--) begin
-      if (fitting[index]) begin
-        bin = BIN_W'(index);
-      end
-    end
-    return bin;
-  endfunction
-
-  function automatic logic [ROOM_W-1:0] room_limit(logic [GX_COUNT_W-1:0] value);
-    return (value > GX_COUNT_W'({ROOM_W{1'b1}})) ? '1 : ROOM_W'(value);
-  endfunction
-
-  // Host flags and their operands
-  logic [GX_COUNT_W-1:0] flag_occupancy[HOSTS];
-  logic [MARGIN_W-1:0] flag_near[HOSTS];
-  logic [MARGIN_W-1:0] flag_cap[HOSTS];
-  logic [MARGIN_W-1:0] flag_reserve[HOSTS];
+  // Host flags
   logic [HOSTS-1:0] over_cap;
   logic [HOSTS-1:0] above_reserve;
   logic [HOSTS-1:0] at_cap;
   logic [HOSTS-1:0] budget_one;
   logic [HOSTS-1:0] budget_two;
   logic [HOSTS-1:0] slot_room;
-  logic [SETTLE_W-1:0] settle;
+  logic [HOSTS-1:0] covering;
   logic settled;
 
-  // Epoch timer
+  // Epoch timer and thresholds
   logic [4:0] period_log2;
   logic [SCALED_W-1:0] fraction_mask;
-  logic [ELAPSED_W-1:0] elapsed;
   logic [ELAPSED_W-1:0] elapsed_floor;
-  logic [ELAPSED_W-1:0] scaled_floor;
-
-  // Thresholds
   logic [BIN_W-1:0] threshold[HOSTS];
-  logic [LAG_W-1:0] hist_wait;
-  logic threshold_run;
-  logic [HOST_INDEX_W-1:0] threshold_host;
-  logic row_valid;
-  logic [HOST_INDEX_W-1:0] row_host;
-  logic [GX_HIST_BINS-1:0][GX_HIST_W-1:0] row;
-  logic [ROOM_W-1:0] row_room;
-  logic fits_valid;
-  logic [HOST_INDEX_W-1:0] fits_host;
-  logic [GX_HIST_BINS-1:0] fits;
   logic threshold_busy;
 
   // Walk and takes
@@ -241,7 +187,6 @@ module gx_policy_auto
   logic s2_best_same;
   logic s2_best_meets;
   logic [HOSTS-1:0] promote_room;
-  logic [HOSTS-1:0] covering;
   logic [HOSTS-1:0] headroom_two;
   logic [HOSTS-1:0] swap_room;
   logic [HOSTS-1:0] pick_request;
@@ -264,137 +209,45 @@ module gx_policy_auto
   logic hold_drop;
 
   // Flag each host's position against its quota
-  // A host's moves to far in flight count as done here, so that one over its
-  // cap is not demoted twice for one frame and a swap is not repeated while
-  // its demotion runs. The sums are registered a cycle ahead of the compares
-  // to split the carry chains, and the settle count hides the extra cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int host = 0; host < HOSTS; host++) begin
-        flag_occupancy[host] <= '0;
-        flag_near[host] <= '0;
-        flag_cap[host] <= '0;
-        flag_reserve[host] <= '0;
-      end
-    end else begin
-      for (int host = 0; host < HOSTS; host++) begin
-        flag_occupancy[host] <= occupancy[host];
-        flag_near[host] <= MARGIN_W'(occupancy[host]) + MARGIN_W'(pending_near[host]);
-        flag_cap[host] <= MARGIN_W'(cap[host]) + MARGIN_W'(pending_far[host]);
-        flag_reserve[host] <= MARGIN_W'(reservation[host]) + MARGIN_W'(pending_far[host]);
-      end
-    end
-  end
+  gx_policy_flags #(
+      .CFG(CFG)
+  ) u_flags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs(regs),
+      .occupancy(occupancy),
+      .reservation(reservation),
+      .cap(cap),
+      .pending_near(pending_near),
+      .pending_far(pending_far),
+      .budget_left(budget_left),
+      .change(change),
+      .over_cap(over_cap),
+      .above_reserve(above_reserve),
+      .at_cap(at_cap),
+      .budget_one(budget_one),
+      .budget_two(budget_two),
+      .slot_room(slot_room),
+      .covering(covering),
+      .settled(settled)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      over_cap <= '0;
-      above_reserve <= '0;
-      at_cap <= '0;
-      budget_one <= '0;
-      budget_two <= '0;
-      slot_room <= '0;
-    end else begin
-      for (int host = 0; host < HOSTS; host++) begin
-        over_cap[host] <= MARGIN_W'(flag_occupancy[host]) > flag_cap[host];
-        above_reserve[host] <= MARGIN_W'(flag_occupancy[host]) > flag_reserve[host];
-        at_cap[host] <= flag_near[host] >= flag_cap[host];
-        budget_one[host] <= budget_left[host] != '0;
-        budget_two[host] <= budget_left[host] > 16'd1;
-        slot_room[host] <= regs.host[host].slot_limit == '0 ||
-            MOVES_W'(pending_near[host]) + MOVES_W'(pending_far[host]) <
-            MOVES_W'(regs.host[host].slot_limit);
-      end
-    end
-  end
-
-  // Wait for the flags after every change
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle <= SETTLE_W'(SETTLE);
-    end else if (change) begin
-      settle <= SETTLE_W'(SETTLE);
-    end else if (settle != '0) begin
-      settle <= settle - SETTLE_W'(1);
-    end
-  end
-
-  assign settled = settle == '0;
-
-  // Count cycles since the epoch began
-  // The period is copied next to its shifters, which it drives with a large
-  // fan-out, and its fraction mask is formed one cycle ahead.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      period_log2 <= 5'(PERIOD_LOG2_MIN);
-      fraction_mask <= '0;
-      elapsed <= '0;
-      elapsed_floor <= '0;
-    end else begin
-      period_log2   <= regs.epoch_period_log2;
-      fraction_mask <= ~({SCALED_W{1'b1}} << period_log2);
-      if (epoch_advance) begin
-        elapsed <= '0;
-      end else if (elapsed != '1) begin
-        elapsed <= elapsed + ELAPSED_W'(1);
-      end
-      elapsed_floor <= (elapsed > scaled_floor) ? elapsed : scaled_floor;
-    end
-  end
-
-  assign scaled_floor = ELAPSED_W'(1) << (period_log2 - 5'(FLOOR_SHIFT));
-
-  // Thresholds
-  // Wait for the finished histograms, then copy one host's row per cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hist_wait <= '0;
-      threshold_run <= 1'b0;
-      threshold_host <= '0;
-    end else if (epoch_advance) begin
-      hist_wait <= LAG_W'(HIST_LAG);
-      threshold_run <= 1'b0;
-    end else if (hist_wait != '0) begin
-      hist_wait <= hist_wait - LAG_W'(1);
-      threshold_run <= hist_wait == LAG_W'(1);
-      threshold_host <= '0;
-    end else if (threshold_run) begin
-      threshold_run  <= threshold_host != LAST_HOST;
-      threshold_host <= threshold_host + HOST_INDEX_W'(1);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_valid  <= 1'b0;
-      fits_valid <= 1'b0;
-    end else begin
-      row_valid  <= threshold_run;
-      fits_valid <= row_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    row_host <= threshold_host;
-    row <= hist[threshold_host];
-    row_room <= room_limit(headroom[threshold_host]);
-    fits_host <= row_host;
-    for (int bin = 0; bin < GX_HIST_BINS; bin++) begin
-      fits[bin] <= ROOM_W'(row[bin]) <= row_room;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int host = 0; host < HOSTS; host++) begin
-        threshold[host] <= NO_THRESHOLD;
-      end
-    end else if (fits_valid) begin
-      threshold[fits_host] <= first_fit(fits);
-    end
-  end
-
-  assign threshold_busy = hist_wait != '0 || threshold_run || row_valid || fits_valid;
+  // Derive the thresholds from the finished histograms
+  gx_policy_threshold #(
+      .CFG(CFG)
+  ) u_threshold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs(regs),
+      .epoch_advance(epoch_advance),
+      .hist(hist),
+      .headroom(headroom),
+      .period_log2(period_log2),
+      .fraction_mask(fraction_mask),
+      .elapsed_floor(elapsed_floor),
+      .threshold(threshold),
+      .threshold_busy(threshold_busy)
+  );
 
   always_comb begin
     for (int host = 0; host < HOSTS; host++) begin
@@ -683,20 +536,6 @@ module gx_policy_auto
     end
   end
 
-  // Flag the hosts whose moves to near in flight cover part of their reservation
-  // The end of such a move lowers the headroom of every other host, and it can
-  // end in the very cycle of a decision, before the sums have seen it. While
-  // one is in flight, another host is promoted only with a headroom of two.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      covering <= '0;
-    end else begin
-      for (int host = 0; host < HOSTS; host++) begin
-        covering[host] <= pending_near[host] != '0 && reservation[host] > occupancy[host];
-      end
-    end
-  end
-
   // Flag the hosts that can take a promotion or start a swap
   // The requests of the pick lag by a cycle. A picked host is checked again
   // on the current flags, so the lag can only delay a move.
@@ -898,22 +737,12 @@ module gx_policy_auto
   assert property (@(posedge clk) disable iff (!rst_n)
     hold_go && hold_kind == KIND_SWAP |-> regs.swap_enable && budget_two[hold_host]);
 
-  // The finished histograms hold still while the thresholds are derived
-  a_hist_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) threshold_run || row_valid |-> $stable(
-      hist
-  ) || epoch_advance);
-
   a_threshold_range :
   assert property (@(posedge clk) disable iff (!rst_n) threshold[walk_host] <= NO_THRESHOLD);
 
   a_one_take :
   assert property (@(posedge clk) disable iff (!rst_n)
     hold_valid |-> !(s1_valid && s1_kind != KIND_HOT));
-
-  a_period_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(period_log2) >= PERIOD_LOG2_MIN && 32'(period_log2) <= PERIOD_LOG2_MAX);
 
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
