@@ -20,11 +20,10 @@ module gx_hot_tracker
     output logic [GX_HOST_W-1:0] cand_data_host,
     output logic [5:0] cand_data_index,
     output gx_hot_entry_t cand_data,
-    // Entry removal after a promotion ends, and its confirmation
+    // Entry removal after a promotion ends
     input logic forget_valid,
     input logic [GX_HOST_W-1:0] forget_host,
     input logic [GX_POOL_PAGE_W-1:0] forget_page,
-    output logic forget_done,
     // Histograms of the finished epoch, and samples dropped this cycle
     output logic [CFG.hosts-1:0][GX_HIST_BINS-1:0][GX_HIST_W-1:0] hist,
     output logic [2:0] sample_drops
@@ -44,7 +43,9 @@ module gx_hot_tracker
   localparam logic [GX_HIST_W-1:0] BIN_MAX = '1;
 
   // A sample reaches the merge stage five cycles after its touch, so the
-  // forgets of the last five cycles are kept beside the one arriving now.
+  // forgets of the last five cycles are kept beside the one arriving now. The
+  // same forgets hide the answers of reads that took the entry before the
+  // table cleared it.
   localparam int unsigned LATE_FORGETS = 5;
 
   typedef logic [HOSTS-1:0][ENTRIES-1:0] host_entries_t;
@@ -128,12 +129,13 @@ module gx_hot_tracker
   logic [HOST_INDEX_W-1:0] forget_held_host;
   logic [GX_POOL_PAGE_W-1:0] forget_held_page;
   logic [ENTRIES-1:0] forget_match;
-  logic forget_seen;
 
   // Reads
   logic read_held;
   logic [GX_HOST_W-1:0] read_host;
   logic [5:0] read_index;
+  logic [GX_POOL_PAGE_W-1:0] read_page;
+  logic read_forgotten;
 
   // Draw the samples
   // Each bank has its own generator so that touches of different banks in
@@ -369,21 +371,6 @@ module gx_hot_tracker
     end
   end
 
-  // Confirm each removal once no read can return the page
-  // The entry is cleared at the end of the cycle after the forget. A read
-  // takes its entry a cycle after the request and answers a cycle later, so
-  // the last answer that can hold the page comes two cycles after the forget,
-  // together with the confirmation.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      forget_seen <= 1'b0;
-      forget_done <= 1'b0;
-    end else begin
-      forget_seen <= forget_valid;
-      forget_done <= forget_seen;
-    end
-  end
-
   // Candidate tables
   for (genvar host = 0; host < HOSTS; host++) begin : g_table
     gx_hot_table #(
@@ -416,6 +403,22 @@ module gx_hot_tracker
     end
   end
 
+  // Hide an entry whose page was forgotten in this cycle or the five before
+  // The table clears the entry at the end of the cycle after the forget, and
+  // the policy engine stops comparing the page with its flight table once the
+  // forget has left. A read that takes the entry in the cycle of the forget or
+  // the next one would otherwise offer a page that is near by now.
+  assign read_page = read_entry[HOST_INDEX_W'(read_host)].page;
+
+  always_comb begin
+    read_forgotten = forget_valid && forget_host == read_host && forget_page == read_page;
+    for (int late = 0; late < LATE_FORGETS; late++) begin
+      if (late_valid[late] && late_host[late] == read_host && late_page[late] == read_page) begin
+        read_forgotten = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (cand_read_valid) begin
       read_host  <= cand_read_host;
@@ -424,7 +427,7 @@ module gx_hot_tracker
     if (read_held) begin
       cand_data_host  <= read_host;
       cand_data_index <= read_index;
-      if (32'(read_host) < HOSTS && 32'(read_index) < ENTRIES) begin
+      if (32'(read_host) < HOSTS && 32'(read_index) < ENTRIES && !read_forgotten) begin
         cand_data <= read_entry[read_host];
       end else begin
         cand_data <= '0;

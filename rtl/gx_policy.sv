@@ -41,7 +41,6 @@ module gx_policy
     output logic forget_valid,
     output logic [GX_HOST_W-1:0] forget_host,
     output logic [GX_POOL_PAGE_W-1:0] forget_page,
-    input logic forget_done,
     input logic [CFG.hosts-1:0][GX_HIST_BINS-1:0][GX_HIST_W-1:0] hist,
 
     // Cold candidates
@@ -273,9 +272,6 @@ module gx_policy
       .flight_page(flight_page),
       .insert_valid(insert_valid),
       .insert_page(insert_page),
-      .forget_valid(forget_valid),
-      .forget_page(forget_page),
-      .forget_done(forget_done),
       .issue_possible(issue_possible),
       .issue_allowed(issue_allowed),
       .issue_valid(auto_valid),

@@ -29,11 +29,6 @@ module gx_policy_auto
     input logic insert_valid,
     input logic [GX_POOL_PAGE_W-1:0] insert_page,
 
-    // Ended promotions and pins to near, and the tracker's confirmation
-    input logic forget_valid,
-    input logic [GX_POOL_PAGE_W-1:0] forget_page,
-    input logic forget_done,
-
     // Migration requests, taken by the policy engine in the same cycle
     input  logic     issue_possible,
     input  logic     issue_allowed,
@@ -68,11 +63,6 @@ module gx_policy_auto
   localparam int unsigned HOST_INDEX_W = gx_log2(HOSTS);
   localparam int unsigned BIN_W = 5;
   localparam int unsigned PERIOD_LOG2_MAX = 26;
-
-  // Ended promotions that the tracker has not yet confirmed. The tracker
-  // confirms two cycles after the forget, so at most two wait at a time.
-  localparam int unsigned FORGETS = 4;
-  localparam int unsigned FORGET_INDEX_W = $clog2(FORGETS);
 
   // The elapsed time saturates past 2^(P+16) cycles, where no estimate
   // qualifies at any threshold.
@@ -123,12 +113,6 @@ module gx_policy_auto
   logic [HOST_INDEX_W-1:0] swap_host;
   logic [BIN_W-1:0] read_threshold;
 
-  // Pages leaving the candidate tables
-  logic [FORGETS-1:0] leaving_valid;
-  logic [GX_POOL_PAGE_W-1:0] leaving_page[FORGETS];
-  logic [FORGET_INDEX_W-1:0] leaving_head;
-  logic [FORGET_INDEX_W-1:0] leaving_tail;
-
   // Stage 1: read issued, scaled elapsed time
   logic s1_valid;
   kind_e s1_kind;
@@ -162,7 +146,6 @@ module gx_policy_auto
   logic s3_inserted;
   logic [PINS-1:0] s3_pin_match;
   logic [SLOTS-1:0] s3_flight_match;
-  logic [FORGETS-1:0] s3_leaving_match;
   logic s3_blocked;
 
   // Stage 4: hot candidate against the host's best
@@ -393,34 +376,6 @@ module gx_policy_auto
     s2_round_up <= round_up;
   end
 
-  // Keep each forgotten page until the tracker confirms its removal
-  // The flight table drops a page at its end, but the tracker removes it from
-  // the candidate table a cycle later, and reads already under way can still
-  // return it. The page is compared here until the confirmation, after which
-  // no read returns it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      leaving_valid <= '0;
-      leaving_head  <= '0;
-      leaving_tail  <= '0;
-    end else begin
-      if (forget_done) begin
-        leaving_valid[leaving_head] <= 1'b0;
-        leaving_head <= leaving_head + FORGET_INDEX_W'(1);
-      end
-      if (forget_valid) begin
-        leaving_valid[leaving_tail] <= 1'b1;
-        leaving_tail <= leaving_tail + FORGET_INDEX_W'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (forget_valid) begin
-      leaving_page[leaving_tail] <= forget_page;
-    end
-  end
-
   // Stage 3: compare the page with the pins and the flights
   assign s2_page = (s2_kind == KIND_HOT) ? cand_data.page : s2_take_page;
   assign s2_count = cand_data.count;
@@ -458,17 +413,13 @@ module gx_policy_auto
     for (int slot = 0; slot < SLOTS; slot++) begin
       s3_flight_match[slot] <= flight_valid[slot] && flight_page[slot] == s2_page;
     end
-    for (int entry = 0; entry < FORGETS; entry++) begin
-      s3_leaving_match[entry] <= leaving_valid[entry] && leaving_page[entry] == s2_page;
-    end
   end
 
   // A page that enters the flight table after its compare is caught here
-  // Only hot candidates check the ended promotions, because a page that has
-  // just been promoted can be demoted like any other near page.
+  // A page whose move has just ended is no longer in the flight table, and
+  // the tracker hides it from the candidate reads from then on.
   assign s3_blocked = s3_inserted || s3_pin_match != '0 || s3_flight_match != '0 ||
-      (insert_valid && insert_page == s3_page) ||
-      (s3_kind == KIND_HOT && s3_leaving_match != '0);
+      (insert_valid && insert_page == s3_page);
 
   // Stage 4: hot candidate
   always_ff @(posedge clk or negedge rst_n) begin
@@ -679,14 +630,6 @@ module gx_policy_auto
   a_cand_index :
   assert property (@(posedge clk) disable iff (!rst_n)
     cand_read_valid |-> 32'(cand_read_index) < CANDIDATES);
-
-  // Ended promotions
-  a_leaving_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    forget_valid |-> !leaving_valid[leaving_tail] || forget_done);
-
-  a_leaving_confirmed :
-  assert property (@(posedge clk) disable iff (!rst_n) forget_done |-> leaving_valid[leaving_head]);
 
   // Cold takes
   a_take_onehot :

@@ -159,7 +159,6 @@ module gx_control_tb;
   logic forget_valid;
   logic [GX_HOST_W-1:0] forget_host;
   logic [GX_POOL_PAGE_W-1:0] forget_page;
-  logic forget_done;
   logic [CFG.hosts-1:0][GX_HIST_BINS-1:0][GX_HIST_W-1:0] hist;
   logic [2:0] sample_drops;
   logic [CFG.hosts-1:0] cold_valid;
@@ -237,7 +236,6 @@ module gx_control_tb;
       .forget_valid(forget_valid),
       .forget_host(forget_host),
       .forget_page(forget_page),
-      .forget_done(forget_done),
       .hist(hist),
       .sample_drops(sample_drops)
   );
@@ -282,7 +280,6 @@ module gx_control_tb;
       .forget_valid(forget_valid),
       .forget_host(forget_host),
       .forget_page(forget_page),
-      .forget_done(forget_done),
       .hist(hist),
       .cold_valid(cold_valid),
       .cold_head(cold_head),

@@ -18,11 +18,10 @@ module gx_control_tracker
     output logic          [          5:0] cand_data_index,
     output gx_hot_entry_t                 cand_data,
 
-    // Entry removal, and its confirmation
+    // Entry removal
     input logic forget_valid,
     input logic [GX_HOST_W-1:0] forget_host,
     input logic [GX_POOL_PAGE_W-1:0] forget_page,
-    output logic forget_done,
 
     // Histograms and drops
     output logic [CFG.hosts-1:0][GX_HIST_BINS-1:0][GX_HIST_W-1:0] hist,
@@ -32,6 +31,10 @@ module gx_control_tracker
   localparam int unsigned HOSTS = CFG.hosts;
   localparam int unsigned CANDIDATES = 64;
 
+  // A read answers free for a page forgotten in the cycle it takes its
+  // entry or in the five cycles before, as the tracker does
+  localparam int unsigned HIDDEN_CYCLES = 6;
+
   // Written by the testbench
   gx_hot_entry_t entries[HOSTS][CANDIDATES];
   logic [GX_HIST_W-1:0] counting[HOSTS][GX_HIST_BINS];
@@ -39,7 +42,8 @@ module gx_control_tracker
   int unsigned hist_delay;
 
   // Cycles between a forget and the removal of its page. With 0 a read made
-  // in the cycle of the forget still returns the page, as in the tracker.
+  // in the cycle of the forget still takes the page from its entry. The
+  // answers hide it, whatever the lag up to four.
   int unsigned forget_lag;
 
   // Pages put since their last removal
@@ -52,7 +56,7 @@ module gx_control_tracker
   } removal_t;
 
   removal_t removals[$];
-  longint unsigned confirms[$];
+  removal_t forgotten[$];
   longint unsigned ticks;
 
   logic read_valid;
@@ -115,10 +119,20 @@ module gx_control_tracker
     offered.delete(page);
   endtask
 
+  // Tell whether a page was forgotten in this cycle or the ones before
+  function automatic bit hidden(input int unsigned host, input logic [GX_POOL_PAGE_W-1:0] page);
+    foreach (forgotten[index]) begin
+      if (forgotten[index].host == host && forgotten[index].page == page) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Return reads two cycles later, with the entry as it was when read
-  // A read takes the entry before the removals due at the same edge. A forget
-  // is confirmed in the cycle after the last read that could return its page
-  // reaches the policy engine.
+  // A read takes the entry before the removals due at the same edge. Its
+  // answer is free if the page was forgotten in the cycle before the answer
+  // or in the five cycles before that.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid <= 1'b0;
@@ -126,9 +140,8 @@ module gx_control_tracker
       cand_data <= '0;
       cand_data_host <= '0;
       cand_data_index <= '0;
-      forget_done <= 1'b0;
       removals.delete();
-      confirms.delete();
+      forgotten.delete();
       ticks = 0;
     end else begin
       read_valid <= cand_read_valid;
@@ -137,23 +150,25 @@ module gx_control_tracker
       if (cand_read_valid) begin
         read_entry <= entries[cand_read_host][cand_read_index];
       end
+
+      // Keep the forgets of the last six cycles
+      while (forgotten.size() > 0 && forgotten[0].due + HIDDEN_CYCLES <= ticks) begin
+        void'(forgotten.pop_front());
+      end
+      if (forget_valid) begin
+        removals.push_back('{32'(forget_host), forget_page, ticks + longint'(forget_lag)});
+        forgotten.push_back('{32'(forget_host), forget_page, ticks});
+      end
+
       cand_data_valid <= read_valid;
       cand_data_host <= read_host;
       cand_data_index <= read_index;
-      cand_data <= read_valid ? read_entry : '0;
+      cand_data <= (read_valid && !hidden(32'(read_host), read_entry.page)) ? read_entry : '0;
 
-      if (forget_valid) begin
-        removals.push_back('{32'(forget_host), forget_page, ticks + longint'(forget_lag)});
-        confirms.push_back(ticks + longint'(forget_lag) + 1);
-      end
       while (removals.size() > 0 && removals[0].due <= ticks) begin
         removal_t removal;
         removal = removals.pop_front();
         remove(removal.host, removal.page);
-      end
-      forget_done <= confirms.size() > 0 && confirms[0] == ticks;
-      if (confirms.size() > 0 && confirms[0] == ticks) begin
-        void'(confirms.pop_front());
       end
       ticks++;
     end

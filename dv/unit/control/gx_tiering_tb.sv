@@ -139,7 +139,6 @@ module gx_tiering_tb;
   logic forget_valid;
   logic [GX_HOST_W-1:0] forget_host;
   logic [GX_POOL_PAGE_W-1:0] forget_page;
-  logic forget_done;
   logic [CFG.hosts-1:0][GX_HIST_BINS-1:0][GX_HIST_W-1:0] hist;
   logic [2:0] sample_drops;
   logic [CFG.hosts-1:0] cold_valid;
@@ -220,7 +219,6 @@ module gx_tiering_tb;
       .forget_valid(forget_valid),
       .forget_host(forget_host),
       .forget_page(forget_page),
-      .forget_done(forget_done),
       .hist(hist),
       .cold_valid(cold_valid),
       .cold_head(cold_head),
@@ -248,7 +246,6 @@ module gx_tiering_tb;
       .forget_valid(forget_valid),
       .forget_host(forget_host),
       .forget_page(forget_page),
-      .forget_done(forget_done),
       .hist(hist),
       .sample_drops(sample_drops)
   );
@@ -1851,7 +1848,9 @@ module gx_tiering_tb;
   // is timed from the read of entry 8, which the walk makes 8 cycles before
   // that of entry 9, so that the block takes it from four cycles before to
   // two cycles after the read of the page. The sweep repeats for removals
-  // that lag the forget by 0 to 2 cycles.
+  // that lag the forget by 0 to 2 cycles. The tracker hides the page from
+  // every answer after the forget, so only an answer in the cycle of the
+  // forget returns it, and the flight table must then still block it.
   task automatic test_forget_window();
     localparam int unsigned HOST = 7;
     localparam int unsigned ENTRY = 9;
@@ -1898,7 +1897,7 @@ module gx_tiering_tb;
               $sformatf(
               "lag %0d offset %0d: entry %0d read in cycle %0d", lag, offset, ENTRY, read_cycle));
         repeat (2) @(posedge clk);
-        stale = longint'(read_cycle) <= longint'(done_cycle) + longint'(lag);
+        stale = longint'(read_cycle) + 2 <= longint'(done_cycle);
         check(cand_data_valid && cand_data.valid == stale && (!stale || cand_data.page == page),
               $sformatf(
               "lag %0d offset %0d: the read %s the page", lag, offset, stale ? "returns" : "misses"

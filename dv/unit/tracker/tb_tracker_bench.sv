@@ -18,12 +18,12 @@ module tb_tracker_bench
   localparam int QUIET_CYCLES = 16;
   localparam int EPOCH_MIN = 4096;
   // Timing of the interface: a read sees the touches of 7 cycles before and
-  // earlier, a forget acts after those of 6 cycles before and is confirmed 2
-  // cycles after it, and the finished histograms appear 6 cycles after the
-  // advance.
+  // earlier, a forget acts after those of 6 cycles before, an answer is free
+  // for a page forgotten in the 6 cycles before it, and the finished
+  // histograms appear 6 cycles after the advance.
   localparam int READ_LAG = 7;
   localparam int FORGET_LAG = 6;
-  localparam int CONFIRM_LAG = 2;
+  localparam int HIDE_CYCLES = 6;
   localparam int HIST_DELAY = 6;
   localparam int HISTORY = 12;
 
@@ -80,7 +80,6 @@ module tb_tracker_bench
   logic forget_valid;
   logic [GX_HOST_W-1:0] forget_host;
   logic [GX_POOL_PAGE_W-1:0] forget_page;
-  logic forget_done;
   logic [HOSTS-1:0][GX_HIST_BINS-1:0][GX_HIST_W-1:0] hist;
   logic [2:0] sample_drops;
 
@@ -117,10 +116,9 @@ module tb_tracker_bench
   int drops_seen = 0;
   int drops_expected = 0;
   read_t reads[$];
-  int confirms[$];
-  int confirms_seen = 0;
-  // Cycle of the last forget of each host and page
+  // Cycle of the last forget and of the last touch of each host and page
   int last_forget[longint];
+  int last_touch[longint];
   gx_hot_entry_t table_read[][];
   bit table_read_done[][];
 
@@ -135,6 +133,7 @@ module tb_tracker_bench
   int replacements = 0;
   int refused = 0;
   int stale_samples = 0;
+  int hidden_reads = 0;
   int collisions = 0;
   int partial_collisions = 0;
   int traffic_reads = 0;
@@ -158,7 +157,6 @@ module tb_tracker_bench
       .forget_valid(forget_valid),
       .forget_host(forget_host),
       .forget_page(forget_page),
-      .forget_done(forget_done),
       .hist(hist),
       .sample_drops(sample_drops)
   );
@@ -261,22 +259,6 @@ module tb_tracker_bench
     end
   end
 
-  // Confirmations of forgets
-  always @(posedge clk) begin
-    if (rst_n) begin
-      bit due;
-      due = confirms.size() != 0 && confirms[0] == cycle;
-      check(forget_done == due, $sformatf("forget confirmation %0b, expected %0b", forget_done, due
-            ));
-      if (due) begin
-        void'(confirms.pop_front());
-      end
-      if (forget_done) begin
-        confirms_seen++;
-      end
-    end
-  end
-
   always @(posedge clk) begin
     if (rst_n && cand_data_valid) begin
       read_t read;
@@ -293,6 +275,15 @@ module tb_tracker_bench
               read.index
               ));
         check_entry(read.host, cand_data);
+        check_not_forgotten(read.host, cand_data);
+        // The model took its entry when the read was made, before the
+        // forgets of that cycle and the next
+        if (read.expected.valid && forgotten_within(
+                read.host, read.expected.page, cycle - HIDE_CYCLES, cycle - 1
+            )) begin
+          read.expected = '{valid: 1'b0, page: 0, count: 0};
+          hidden_reads++;
+        end
         if (read.exact) begin
           exact_reads++;
           check(
@@ -334,6 +325,26 @@ module tb_tracker_bench
     end
   endfunction
 
+  // A page forgotten before the cycle of an answer comes back only with a
+  // touch made after its forget
+  function automatic void check_not_forgotten(int host, gx_hot_entry_t entry);
+    longint key = page_key(host, int'(entry.page));
+    if (!entry.valid || !last_forget.exists(key) || last_forget[key] >= cycle) begin
+      return;
+    end
+    check(last_touch.exists(key) && last_touch[key] > last_forget[key], $sformatf(
+          "host %0d read page %0h forgotten in cycle %0d and not touched since",
+          host,
+          entry.page,
+          last_forget[key]
+          ));
+  endfunction
+
+  function automatic bit forgotten_within(int host, int page, int first, int last);
+    longint key = page_key(host, page);
+    return last_forget.exists(key) && last_forget[key] >= first && last_forget[key] <= last;
+  endfunction
+
   // One cycle: the inputs set before the call are sampled, pulses end
   task automatic tick();
     @(posedge clk);
@@ -364,6 +375,7 @@ module tb_tracker_bench
     if (shared != 0) collisions++;
     if (shared != 0 && shared != ROWS) partial_collisions++;
     epoch_pages[page] = 1'b1;
+    last_touch[page_key(host, page)] = cycle;
     touches_driven++;
     recent[host].push_back('{cycle: cycle, host: host, page: page});
     if (recent[host].size() > HISTORY) void'(recent[host].pop_front());
@@ -381,9 +393,8 @@ module tb_tracker_bench
 
   task automatic drive_forget(int host, int page);
     forget_valid = 1'b1;
-    forget_host  = GX_HOST_W'(host);
-    forget_page  = GX_POOL_PAGE_W'(page);
-    confirms.push_back(cycle + CONFIRM_LAG);
+    forget_host = GX_HOST_W'(host);
+    forget_page = GX_POOL_PAGE_W'(page);
     last_forget[page_key(host, page)] = cycle;
     if (model.holds(host, page)) begin
       forgets_hit++;
@@ -774,6 +785,46 @@ module tb_tracker_bench
     end
   endtask
 
+  // Reads of an entry around the forget of its page
+  // The table clears the entry at the end of the cycle after the forget, so
+  // reads made in the cycle before the forget and in its cycle take the entry
+  // while it still holds the page. Their answers come after the forget and
+  // must show the entry free, while the read two cycles before the forget
+  // still returns the page.
+  task automatic run_forget_reads(string phase);
+    int host = HOSTS - 1;
+    int chan = 0;
+    int forget_step = 12;
+    for (int offset = -3; offset <= 3; offset++) begin
+      int page = pool[host][chan][POOL_PAGES-20-(offset+3)];
+      int bank = bank_of(page);
+      int index = -1;
+      for (int step = 0; step < 20; step++) begin
+        drain(cycle - READ_LAG);
+        if (step == forget_step - 3) begin
+          for (int entry = 0; entry < entry_count; entry++) begin
+            if (model.candidates[host][entry].valid && model.candidates[host][entry].page == page)
+              index = entry;
+          end
+          check(index >= 0, $sformatf("%s: page %0h entered the table", phase, page));
+        end
+        if (step == forget_step + offset && index >= 0) begin
+          drive_read(host, index, 1'b0, 1'b1);
+        end
+        drain(cycle - FORGET_LAG);
+        if (step == forget_step) issue_forget(host, page);
+        if (step < 4) begin
+          drive_touch(bank, host, page, chan);
+          model_touch(host, page, chan);
+        end
+        tick();
+      end
+      $display("%0d: %s: read %0d cycles after the forget of page %0h in entry %0d", cycle, phase,
+               offset, page, index);
+    end
+    compare_tables(phase, 1'b1);
+  endtask
+
   // Touches of one page around an advance
   task automatic run_epoch_edge();
     int host = HOSTS - 1;
@@ -1000,10 +1051,7 @@ module tb_tracker_bench
             far_chan: GX_CHAN_W'(any_chan)
         };
       end
-      if (step == 3) begin
-        rst_n = 1'b0;
-        confirms.delete();
-      end
+      if (step == 3) rst_n = 1'b0;
       if (step == 4) drive_read(0, 0, 1'b0, 1'b0);
       tick();
     end
@@ -1128,6 +1176,7 @@ module tb_tracker_bench
     compare_tables("fresh epoch", 1'b1);
     run_forget_sweep("forget sweep, empty table");
     run_late_samples("late samples");
+    run_forget_reads("reads around a forget");
     run_traffic("exact, dense", TRAFFIC_EXACT, 8000, 95, 50, 30, 4200);
     compare_tables("exact, dense", 1'b1);
     run_traffic("exact, sparse", TRAFFIC_EXACT, 4000, 15, 50, 80, 100);
@@ -1183,11 +1232,12 @@ module tb_tracker_bench
     $display("coverage: reads in traffic %0d, of them compared %0d", traffic_reads, exact_reads);
     $display("coverage: samples that reached the table after a forget of their page %0d",
              stale_samples);
+    $display("coverage: answers that hid an entry forgotten after its read %0d", hidden_reads);
     check(replacements > 50 && refused > 50, "full tables replaced and refused samples");
     check(collisions > 10 && partial_collisions > 10, "pages shared counters in some or all rows");
     check(forgets_hit > 5 && forgets_missed > 2, "forgets of held and absent pages");
-    check(confirms_seen == forgets_hit + forgets_missed, $sformatf(
-          "%0d confirmations for %0d forgets", confirms_seen, forgets_hit + forgets_missed));
+    check(hidden_reads >= 2, $sformatf(
+          "%0d answers hid an entry whose page was forgotten after its read", hidden_reads));
     check(forgets_racing > 20 && forgets_of_smallest > 10 && forgets_of_inserts > 3,
           "forgets met samples in flight");
     check(exact_reads > 1000, "reads in traffic compared");
