@@ -47,6 +47,7 @@ module gx_hot_tracker
   // same forgets hide the answers of reads that took the entry before the
   // table cleared it.
   localparam int unsigned LATE_FORGETS = 5;
+  localparam int unsigned RECENT_FORGETS = LATE_FORGETS + 1;
 
   typedef logic [HOSTS-1:0][ENTRIES-1:0] host_entries_t;
 
@@ -114,10 +115,13 @@ module gx_hot_tracker
   logic [FAR-1:0] estimate_stale;
   logic [HOSTS-1:0] table_stale;
 
-  // Forgets of the last cycles
+  // Forgets of the last five cycles, then the six with the arriving one first
   logic [LATE_FORGETS-1:0] late_valid;
   logic [LATE_FORGETS-1:0][GX_HOST_W-1:0] late_host;
   logic [LATE_FORGETS-1:0][GX_POOL_PAGE_W-1:0] late_page;
+  logic [RECENT_FORGETS-1:0] recent_valid;
+  logic [RECENT_FORGETS-1:0][GX_HOST_W-1:0] recent_host;
+  logic [RECENT_FORGETS-1:0][GX_POOL_PAGE_W-1:0] recent_page;
 
   // Candidate tables
   host_entries_t entry_valid;
@@ -283,18 +287,19 @@ module gx_hot_tracker
     late_page <= {late_page[LATE_FORGETS-2:0], forget_page};
   end
 
+  assign recent_valid = {late_valid, forget_valid};
+  assign recent_host  = {late_host, forget_host};
+  assign recent_page  = {late_page, forget_page};
+
   // Flag samples whose touch came no later than a forget of their page
   // Such a touch was translated before the page left the far tier, and its
   // sample would enter the page again after the forget has cleared it.
   always_comb begin
     for (int chan = 0; chan < FAR; chan++) begin
-      estimate_stale[chan] = forget_valid && forget_host == estimate_host[chan] &&
-          forget_page == estimate_page[chan];
-      for (int late = 0; late < LATE_FORGETS; late++) begin
-        if (late_valid[late] && late_host[late] == estimate_host[chan] &&
-            late_page[late] == estimate_page[chan]) begin
-          estimate_stale[chan] = 1'b1;
-        end
+      estimate_stale[chan] = 1'b0;
+      for (int recent = 0; recent < RECENT_FORGETS; recent++) begin
+        estimate_stale[chan] |= recent_valid[recent] && recent_host[recent] == estimate_host[chan] &&
+            recent_page[recent] == estimate_page[chan];
       end
     end
   end
@@ -411,11 +416,10 @@ module gx_hot_tracker
   assign read_page = read_entry[HOST_INDEX_W'(read_host)].page;
 
   always_comb begin
-    read_forgotten = forget_valid && forget_host == read_host && forget_page == read_page;
-    for (int late = 0; late < LATE_FORGETS; late++) begin
-      if (late_valid[late] && late_host[late] == read_host && late_page[late] == read_page) begin
-        read_forgotten = 1'b1;
-      end
+    read_forgotten = 1'b0;
+    for (int recent = 0; recent < RECENT_FORGETS; recent++) begin
+      read_forgotten |= recent_valid[recent] && recent_host[recent] == read_host &&
+          recent_page[recent] == read_page;
     end
   end
 
@@ -475,6 +479,17 @@ module gx_hot_tracker
   a_read_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     cand_read_valid |-> 32'(cand_read_host) < HOSTS && 32'(cand_read_index) < ENTRIES);
+
+  // No answer holds a page forgotten in the cycle before it
+  a_answer_not_forgotten :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cand_data_valid && cand_data.valid |-> !($past(
+      forget_valid
+  ) && $past(
+      forget_host
+  ) == cand_data_host && $past(
+      forget_page
+  ) == cand_data.page));
 
   a_forget_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) forget_valid |-> 32'(forget_host) < HOSTS);
