@@ -487,23 +487,29 @@ both for the change and the forget of the cycle before. When two sketches
 deliver samples of one host in one cycle, the sketch whose turn it is updates
 the table, and the turn moves every cycle. A forget is compared with the
 host's entries in the cycle after it arrives and clears the valid flag after
-that cycle's update. The tracker confirms every forget on ``forget_done`` two
-cycles after it arrives, whether or not the page was in the table. From the
-cycle after the confirmation, no candidate read returns the page until a new
-sample enters it again.
+that cycle's update. From the cycle after the forget, no candidate read
+answers with the page until a new sample enters it again.
 
 A forget can overtake samples of its page. An access translated just before a
 promotion commits leaves a touch that reaches the merge up to five cycles after
 the forget, by which time the entry is already cleared, and the sample would
 enter the now near page again. The tracker therefore keeps the forgets of the
-last five cycles in a shift register and compares them, with the forget of
-the current cycle, with the host and page of each estimate at the merge. A
-sample that matches takes part in the merge like any other, so drops are
-counted as before, and it counts in its sketch and histogram, but it changes no
-entry. A touch made in the cycle of a forget or up to five cycles before it
-therefore never enters the page again, and a touch made after the forget
-enters it as usual. The rule also applies after a promotion that failed, where
-the page stays far and comes back with its next sample.
+last five cycles in a shift register. Together with the forget of the current
+cycle they form six entries, and each is compared with the host and page of
+each estimate at the merge. A sample that matches takes part in the merge like
+any other, so drops are counted as before, and it counts in its sketch and
+histogram, but it changes no entry. A touch made in the cycle of a forget or up
+to five cycles before it therefore never enters the page again, and a touch
+made after the forget enters it as usual. The rule also applies after a
+promotion that failed, where the page stays far and comes back with its next
+sample.
+
+Reads in flight meet the same forgets. A read takes its entry in the cycle
+after the request, and the entry still holds the page in the cycle of its
+forget and in the next one. The read stage compares the host and page of the
+entry it takes with the same six forgets and answers with a free entry on a
+match. One compare of six entries thus closes both windows, the late samples
+and the reads in flight.
 
 An epoch advance travels down the pipeline as a marker beside the touches of
 its cycle. The sketch clears its written-counter register when the marker
@@ -535,7 +541,8 @@ at the match stage, so every sample counts in the epoch of its touch.
      - Rule, order list shift, entry write, forget
 
 A candidate read is registered, selects the entry from the table registers in
-the next cycle, and returns from a register two cycles after the read.
+the next cycle, and returns from a register two cycles after the read. The
+answer is a free entry when the page matches one of the six recent forgets.
 
 Cold scanner
 ------------
@@ -560,19 +567,21 @@ the same list.
 Policy engine
 -------------
 
-``gx_policy`` decides software commands in a short pipeline and is the only
-unit that requests migrations. ``gx_policy_quota`` keeps each host's occupancy,
-moves in flight, reservation, cap and budget. It builds the reservation
-shortfall and each host's headroom in a registered adder tree nine cycles deep.
-``gx_policy_auto`` adds the automatic moves. Sixteen cycles after an epoch
-advance, once the tracker shows the finished histograms, it compares one host's
-bins with that host's headroom per cycle and stores the threshold. It then
-reads one hot candidate per cycle, hosts in turn. It shifts the elapsed time by
-the threshold and by the period, so the qualifying test is a 17-bit compare.
-The same bound is compared in that cycle with the estimate of the host's kept
-candidate, or with the estimate just read when the read is of the kept page,
-which drops a kept page that has fallen behind. A promotion of a host waits
-while a read of that host is in this stage.
+``gx_policy`` is the only unit that requests migrations. It holds the flight
+and pin tables, and ``gx_policy_command`` decides software commands in a short
+pipeline. ``gx_policy_quota`` keeps each host's occupancy, moves in flight,
+reservation, cap and budget. It builds the reservation shortfall and each
+host's headroom in a registered adder tree nine cycles deep. ``gx_policy_auto``
+adds the automatic moves, with the host flags in ``gx_policy_flags`` and the
+epoch timer and thresholds in ``gx_policy_threshold``. Sixteen cycles after an
+epoch advance, once the tracker shows the finished histograms, the threshold
+unit compares one host's bins with that host's headroom per cycle and stores
+the threshold. The automatic unit then reads one hot candidate per cycle, hosts
+in turn. It shifts the elapsed time by the threshold and by the period, so the
+qualifying test is a 17-bit compare. The same bound is compared in that cycle
+with the estimate of the host's kept candidate, or with the estimate just read
+when the read is of the kept page, which drops a kept page that has fallen
+behind. A promotion of a host waits while a read of that host is in this stage.
 
 The kept candidate of each host sits in a register with its page and estimate.
 A candidate that leaves the pin and flight compare replaces it after a 16-bit
@@ -593,55 +602,45 @@ as at its cap while its occupancy plus its promotions in flight less its
 demotions in flight reaches its cap, so a demotion in flight does not start
 another. A host at its slot limit is skipped instead of being refused.
 
-A migration end frees its flight-table slot in the cycle it is registered, and
-the forget of a promoted page leaves in the same cycle. The tracker clears the
-page from its candidate table a cycle later, and a read already under way can
-return it for one more cycle, so a candidate read that passes the flight
-compare could otherwise offer the page again. Every ended promotion is
-therefore kept in a leaving list of four pages, from its forget until the
-tracker confirms the removal, and a hot candidate is compared with that list in
-the same stage as the flight table. Cold pages are not compared with it, since
-a page that has just been promoted can be demoted like any other near page.
+A migration end frees its flight-table slot in the cycle it is registered,
+and the forget of a promoted page leaves in the same cycle. The tracker clears
+the page from its candidate table a cycle later, and reads already under way
+still find it there. An answer that arrives in the cycle of the forget meets
+the page in the flight table, and the tracker hides the page from every later
+answer (*Hot-page tracker*), so a candidate read never offers a page whose
+promotion has just ended. Cold pages need no such guard, since a page that has
+just been promoted can be demoted like any other near page.
 
 .. list-table:: Hand-off of an ended promotion, by cycle after its end
    :header-rows: 1
 
    * - Cycle
      - Flight table
-     - Leaving list
      - Candidate table
      - Candidate read that answers
    * - 0
      - holds the page, frees the slot at the end
-     - none
      - holds the page
-     - can hold the page
+     - can hold the page, blocked by the flight compare
    * - 1
      - none
-     - holds the page
      - compares the forget, clears the entry at the end
-     - can hold the page
+     - free, its entry was taken in the cycle of the forget
    * - 2
      - none
-     - holds the page, drops it at the end on ``forget_done``
      - none
-     - can hold the page
+     - free, its entry was taken before it was cleared
    * - 3
-     - none
      - none
      - none
      - cannot hold the page
 
-With the confirmation two cycles after the forget, at most two pages wait in
-the list. An assertion checks that a forget never finds the list full and that
-every confirmation has a page to drop.
-
 A pin to near that ends with its page near (committed or in place) sends a
-forget as well, and the page passes the leaving list like a promoted one. The
-pin compare hides the page only while it is pinned, and without the forget an
-unpin in the same epoch would leave a near page among the candidates, to be
-promoted again for nothing. A pin that fails leaves the page far and in the
-table.
+forget as well, and the tracker removes and hides the page as it does after a
+promotion. The pin compare hides the page only while it is pinned, and without
+the forget an unpin in the same epoch would leave a near page among the
+candidates, to be promoted again for nothing. A pin that fails leaves the page
+far and in the table.
 
 A swap needs the host's kept page from the moment it starts until its
 demotion is sent. A host counts as needing a swap only while it has a kept
