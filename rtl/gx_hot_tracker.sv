@@ -432,7 +432,7 @@ module gx_hot_tracker
       cand_data_host  <= read_host;
       cand_data_index <= read_index;
       if (32'(read_host) < HOSTS && 32'(read_index) < ENTRIES && !read_forgotten) begin
-        cand_data <= read_entry[read_host];
+        cand_data <= read_entry[HOST_INDEX_W'(read_host)];
       end else begin
         cand_data <= '0;
       end
