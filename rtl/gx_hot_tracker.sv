@@ -20,11 +20,10 @@ module gx_hot_tracker
     output logic [GX_HOST_W-1:0] cand_data_host,
     output logic [5:0] cand_data_index,
     output gx_hot_entry_t cand_data,
-    // Entry removal after a promotion ends, and its confirmation
+    // Entry removal after a promotion ends
     input logic forget_valid,
     input logic [GX_HOST_W-1:0] forget_host,
     input logic [GX_POOL_PAGE_W-1:0] forget_page,
-    output logic forget_done,
     // Histograms of the finished epoch, and samples dropped this cycle
     output logic [CFG.hosts-1:0][GX_HIST_BINS-1:0][GX_HIST_W-1:0] hist,
     output logic [2:0] sample_drops
@@ -44,8 +43,11 @@ module gx_hot_tracker
   localparam logic [GX_HIST_W-1:0] BIN_MAX = '1;
 
   // A sample reaches the merge stage five cycles after its touch, so the
-  // forgets of the last five cycles are kept beside the one arriving now.
+  // forgets of the last five cycles are kept beside the one arriving now. The
+  // same forgets hide the answers of reads that took the entry before the
+  // table cleared it.
   localparam int unsigned LATE_FORGETS = 5;
+  localparam int unsigned RECENT_FORGETS = LATE_FORGETS + 1;
 
   typedef logic [HOSTS-1:0][ENTRIES-1:0] host_entries_t;
 
@@ -113,10 +115,13 @@ module gx_hot_tracker
   logic [FAR-1:0] estimate_stale;
   logic [HOSTS-1:0] table_stale;
 
-  // Forgets of the last cycles
+  // Forgets of the last five cycles, then the six with the arriving one first
   logic [LATE_FORGETS-1:0] late_valid;
   logic [LATE_FORGETS-1:0][GX_HOST_W-1:0] late_host;
   logic [LATE_FORGETS-1:0][GX_POOL_PAGE_W-1:0] late_page;
+  logic [RECENT_FORGETS-1:0] recent_valid;
+  logic [RECENT_FORGETS-1:0][GX_HOST_W-1:0] recent_host;
+  logic [RECENT_FORGETS-1:0][GX_POOL_PAGE_W-1:0] recent_page;
 
   // Candidate tables
   host_entries_t entry_valid;
@@ -128,12 +133,13 @@ module gx_hot_tracker
   logic [HOST_INDEX_W-1:0] forget_held_host;
   logic [GX_POOL_PAGE_W-1:0] forget_held_page;
   logic [ENTRIES-1:0] forget_match;
-  logic forget_seen;
 
   // Reads
   logic read_held;
   logic [GX_HOST_W-1:0] read_host;
   logic [5:0] read_index;
+  logic [GX_POOL_PAGE_W-1:0] read_page;
+  logic read_forgotten;
 
   // Draw the samples
   // Each bank has its own generator so that touches of different banks in
@@ -281,18 +287,19 @@ module gx_hot_tracker
     late_page <= {late_page[LATE_FORGETS-2:0], forget_page};
   end
 
+  assign recent_valid = {late_valid, forget_valid};
+  assign recent_host  = {late_host, forget_host};
+  assign recent_page  = {late_page, forget_page};
+
   // Flag samples whose touch came no later than a forget of their page
   // Such a touch was translated before the page left the far tier, and its
   // sample would enter the page again after the forget has cleared it.
   always_comb begin
     for (int chan = 0; chan < FAR; chan++) begin
-      estimate_stale[chan] = forget_valid && forget_host == estimate_host[chan] &&
-          forget_page == estimate_page[chan];
-      for (int late = 0; late < LATE_FORGETS; late++) begin
-        if (late_valid[late] && late_host[late] == estimate_host[chan] &&
-            late_page[late] == estimate_page[chan]) begin
-          estimate_stale[chan] = 1'b1;
-        end
+      estimate_stale[chan] = 1'b0;
+      for (int recent = 0; recent < RECENT_FORGETS; recent++) begin
+        estimate_stale[chan] |= recent_valid[recent] && recent_host[recent] == estimate_host[chan] &&
+            recent_page[recent] == estimate_page[chan];
       end
     end
   end
@@ -369,21 +376,6 @@ module gx_hot_tracker
     end
   end
 
-  // Confirm each removal once no read can return the page
-  // The entry is cleared at the end of the cycle after the forget. A read
-  // takes its entry a cycle after the request and answers a cycle later, so
-  // the last answer that can hold the page comes two cycles after the forget,
-  // together with the confirmation.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      forget_seen <= 1'b0;
-      forget_done <= 1'b0;
-    end else begin
-      forget_seen <= forget_valid;
-      forget_done <= forget_seen;
-    end
-  end
-
   // Candidate tables
   for (genvar host = 0; host < HOSTS; host++) begin : g_table
     gx_hot_table #(
@@ -416,6 +408,21 @@ module gx_hot_tracker
     end
   end
 
+  // Hide an entry whose page was forgotten in this cycle or the five before
+  // The table clears the entry at the end of the cycle after the forget, and
+  // the policy engine stops comparing the page with its flight table once the
+  // forget has left. A read that takes the entry in the cycle of the forget or
+  // the next one would otherwise offer a page that is near by now.
+  assign read_page = read_entry[HOST_INDEX_W'(read_host)].page;
+
+  always_comb begin
+    read_forgotten = 1'b0;
+    for (int recent = 0; recent < RECENT_FORGETS; recent++) begin
+      read_forgotten |= recent_valid[recent] && recent_host[recent] == read_host &&
+          recent_page[recent] == read_page;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (cand_read_valid) begin
       read_host  <= cand_read_host;
@@ -424,8 +431,8 @@ module gx_hot_tracker
     if (read_held) begin
       cand_data_host  <= read_host;
       cand_data_index <= read_index;
-      if (32'(read_host) < HOSTS && 32'(read_index) < ENTRIES) begin
-        cand_data <= read_entry[read_host];
+      if (32'(read_host) < HOSTS && 32'(read_index) < ENTRIES && !read_forgotten) begin
+        cand_data <= read_entry[HOST_INDEX_W'(read_host)];
       end else begin
         cand_data <= '0;
       end
@@ -472,6 +479,17 @@ module gx_hot_tracker
   a_read_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     cand_read_valid |-> 32'(cand_read_host) < HOSTS && 32'(cand_read_index) < ENTRIES);
+
+  // No answer holds a page forgotten in the cycle before it
+  a_answer_not_forgotten :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cand_data_valid && cand_data.valid |-> !($past(
+      forget_valid
+  ) && $past(
+      forget_host
+  ) == cand_data_host && $past(
+      forget_page
+  ) == cand_data.page));
 
   a_forget_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) forget_valid |-> 32'(forget_host) < HOSTS);
