@@ -1056,11 +1056,6 @@ was run against its unit test:
      - data
      - ``scanner_large``
      - killed
-   * - M39
-     - ``rtl/gx_policy.sv``, issue of a decision
-     - control
-     - ``gx_control_tb``
-     - killed
    * - M40
      - ``rtl/gx_policy.sv``, status of a finished move
      - control
@@ -1074,6 +1069,11 @@ was run against its unit test:
    * - M42
      - ``rtl/gx_policy_quota.sv``, shortfall sum
      - data
+     - ``gx_control_tb``
+     - killed
+   * - M43
+     - ``rtl/gx_policy_command.sv``, range compare of a command's page
+     - control
      - ``gx_control_tb``
      - killed
 
