@@ -283,8 +283,9 @@ mutant-proofs:
 # frontend-tagsafe prove unbounded, so they run only when named.
 FORMAL_JOBS ?= epoch-prove frontend-taglive wdrr-share512 frontend-tagsafe \
   frontend-tagboundcover frontend-tagcover wdrr-share2048 frontend-tagbound frontend-safe \
-  stack-prove wdrr-share0 frontend-live frontend-bound epoch-cover stack-cover wdrr-cover0 \
-  wdrr-cover512 migrate-cover migrate-bmc frontend-cover frontend-boundcover frontend-livecover
+  migrate-prove stack-prove wdrr-share0 frontend-live frontend-bound epoch-cover stack-cover \
+  wdrr-cover0 wdrr-cover512 migrate-cover migrate-bmc frontend-cover frontend-boundcover \
+  frontend-livecover
 FORMAL_CPU ?= 1200
 FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
 

@@ -1,6 +1,7 @@
 [tasks]
 bmc
 cover
+prove
 
 [options]
 timeout 3600
@@ -8,13 +9,16 @@ bmc: mode bmc
 bmc: depth 24
 cover: mode cover
 cover: depth 24
+prove: mode prove
+prove: depth 3
 
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
+prove: smtbmc yices
 
 [script]
-read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_ram_1r1w.sv gx_ram_1p.sv gx_migrate_slot.sv gx_copy_buffer.sv gx_migrate.sv gx_migrate_formal.sv --top gx_migrate_formal
+read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_ram_1r1w.sv gx_ram_1p.sv gx_migrate_slot.sv gx_copy_buffer.sv gx_migrate.sv gx_migrate_props.sv gx_migrate_formal.sv --top gx_migrate_formal
 prep -top gx_migrate_formal
 # Replace flip-flops that can hold only one value, word by word first
 memory_map
@@ -35,4 +39,5 @@ opt_clean
 ../rtl/gx_migrate_slot.sv
 ../rtl/gx_copy_buffer.sv
 ../rtl/gx_migrate.sv
+gx_migrate_props.sv
 gx_migrate_formal.sv

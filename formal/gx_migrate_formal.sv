@@ -95,6 +95,7 @@ module gx_migrate_formal
   logic land_held;
   logic write_fire;
   logic held_before_copy;
+  logic committed;
 
   // Start in reset, once
   always_ff @(posedge clk) begin
@@ -158,9 +159,10 @@ module gx_migrate_formal
   // the line is not copied, held for both frames while it is copied, and
   // mirrored once it is. A token samples the source after every earlier
   // write, because it queues behind them.
-  assign mop_ready = {CFG.hosts{bank_ready}};
+  // The bank holds one token and the far channel one copy read at a time.
+  assign mop_ready = {CFG.hosts{bank_ready && !token_pending}};
   assign translate_host = translate_pick == PICK_HOST && host_write;
-  assign translate_token = translate_pick == PICK_TOKEN && token_pending;
+  assign translate_token = translate_pick == PICK_TOKEN && token_pending && !read_pending;
 
   always_comb begin
     mev_valid = 1'b0;
@@ -175,7 +177,7 @@ module gx_migrate_formal
         mev.entry.migrating = 1'b1;
       end
       PICK_TOKEN: begin
-        mev_valid = token_pending;
+        mev_valid = translate_token;
         mev.kind  = GX_MEV_TOKEN;
         mev.line  = token_line;
       end
@@ -279,12 +281,20 @@ module gx_migrate_formal
       end else if (land_held) begin
         target_value <= queued_value;
       end
+      if (land_held) begin
+        queued_valid <= 1'b0;
+        held_count   <= '0;
+      end
 
+      // Send the write to the source, hold it, queue it behind held halves or
+      // mirror it
+      // A mirrored write in the cycle the held halves land goes straight to
+      // the destination, after them.
       if (translate_host) begin
         last_value <= write_value;
         if (!active || (!copying && !copied)) begin
           source_value <= write_value;
-        end else if (copying || queued_valid) begin
+        end else if (copying || (queued_valid && !land_held)) begin
           queued_valid <= 1'b1;
           queued_value <= write_value;
           if (copying) begin
@@ -294,10 +304,16 @@ module gx_migrate_formal
         end else begin
           target_value <= write_value;
         end
-      end else if (land_held) begin
-        queued_valid <= 1'b0;
-        held_count   <= '0;
       end
+    end
+  end
+
+  // Note the commit, after which the slot only drains
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      committed <= 1'b0;
+    end else if (mev_valid && mev.kind == GX_MEV_COMMITTED) begin
+      committed <= 1'b1;
     end
   end
 
@@ -337,6 +353,234 @@ module gx_migrate_formal
       .fault(fault)
   );
 
+  // Slot states, as gx_migrate_slot encodes them
+  localparam logic [2:0] SLOT_FREE = 3'd0;
+  localparam logic [2:0] SLOT_FRAME = 3'd1;
+  localparam logic [2:0] SLOT_INSTALL = 3'd2;
+  localparam logic [2:0] SLOT_COPY = 3'd3;
+  localparam logic [2:0] SLOT_COMMIT = 3'd4;
+  localparam logic [2:0] SLOT_DRAIN = 3'd6;
+  localparam int unsigned LINES = GX_LINES_PER_PAGE;
+  localparam int unsigned PLACES = 6;
+  localparam int unsigned BUFFER_LINES = CFG.copy_lines_far;
+
+  // Copy state of the migrating slot
+  gx_migrate_props u_slot_props (
+      .clk(clk),
+      .rst_n(rst_n),
+      .state(3'(u_migrate.g_slot[0].u_slot.state)),
+      .active(u_migrate.g_slot[0].u_slot.active),
+      .aborted(u_migrate.g_slot[0].u_slot.aborted),
+      .copying(u_migrate.g_slot[0].u_slot.copying),
+      .copied(u_migrate.g_slot[0].u_slot.copied),
+      .next_line(u_migrate.g_slot[0].u_slot.next_line),
+      .unreserved(u_migrate.g_slot[0].u_slot.unreserved),
+      .credit(u_migrate.g_slot[0].u_slot.credit),
+      .tokens_out(u_migrate.g_slot[0].u_slot.tokens_out),
+      .writes_out(u_migrate.g_slot[0].u_slot.writes_out)
+  );
+
+  // Invariants for the induction
+  // Each is asserted, so the proof checks it as well as using it.
+  logic [2:0] state;
+  logic [LINES-1:0] all_copying;
+  logic [LINES-1:0] all_copied;
+  logic [GX_LINE_W:0] next_line;
+  logic [LINES-1:0] issued;
+  logic [LINES-1:0] token_mask;
+  logic [PLACES-1:0] place_valid;
+  logic [PLACES-1:0][GX_LINE_W-1:0] place_line;
+  logic [PLACES-1:0][7:0] place_value;
+  logic [GX_LINE_W:0] place_count;
+  logic places_distinct;
+  logic places_copying;
+  logic watched_data;
+  logic [3:0] buffer_count;
+  logic [GX_CPAGE_W-1:0] target_page;
+  logic outputs_addressed;
+
+  assign state = 3'(u_migrate.g_slot[0].u_slot.state);
+  assign all_copying = u_migrate.g_slot[0].u_slot.copying;
+  assign all_copied = u_migrate.g_slot[0].u_slot.copied;
+  assign next_line = u_migrate.g_slot[0].u_slot.next_line;
+  assign target_page = GX_CPAGE_W'(16) + GX_CPAGE_W'(target_frame);
+
+  // Places a copied line passes, from the copy read to the copy write
+  always_comb begin
+    place_valid[0] = read_pending;
+    place_line[0]  = read_line;
+    place_value[0] = read_value;
+    for (int bank = 0; bank < 2; bank++) begin
+      place_valid[1+bank] = u_migrate.u_buffer.g_part[FAR_CHAN].filled[bank] != '0;
+      place_line[1+bank]  = u_migrate.u_buffer.g_part[FAR_CHAN].tags[bank][0].line;
+    end
+    place_value[1] = u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[0].u_ram.g_flops.memory[0][7:0];
+    place_value[2] = u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[1].u_ram.g_flops.memory[0][7:0];
+    place_valid[3] = u_migrate.u_buffer.g_part[FAR_CHAN].stage_valid;
+    place_line[3] = u_migrate.u_buffer.g_part[FAR_CHAN].stage_line.line;
+    place_value[3] = u_migrate.u_buffer.g_part[FAR_CHAN].ram_data[
+        u_migrate.u_buffer.g_part[FAR_CHAN].stage_bank][7:0];
+    place_valid[4] = u_migrate.u_buffer.g_part[FAR_CHAN].hold_valid;
+    place_line[4] = u_migrate.u_buffer.g_part[FAR_CHAN].hold_line.line;
+    place_value[4] = u_migrate.u_buffer.g_part[FAR_CHAN].hold_data[7:0];
+    place_valid[5] = write_pending;
+    place_line[5] = write_line;
+    place_value[5] = target_value;
+
+    place_count = '0;
+    places_distinct = 1'b1;
+    places_copying = 1'b1;
+    watched_data = 1'b1;
+    for (int first = 0; first < PLACES; first++) begin
+      place_count += (GX_LINE_W + 1)'(place_valid[first]);
+      places_copying &= !place_valid[first] || all_copying[place_line[first]];
+      watched_data &= !place_valid[first] || place_line[first] != watched
+          || place_value[first] == source_value;
+      for (int second = first + 1; second < PLACES; second++) begin
+        places_distinct &= !place_valid[first] || !place_valid[second]
+            || place_line[first] != place_line[second];
+      end
+    end
+
+    for (int line = 0; line < LINES; line++) begin
+      issued[line] = 32'(next_line) > line;
+    end
+    token_mask = token_pending ? LINES'(1) << token_line : '0;
+    buffer_count = 4'(u_migrate.u_buffer.g_part[FAR_CHAN].free_count)
+        + 4'(u_migrate.u_buffer.g_part[FAR_CHAN].filled[0])
+        + 4'(u_migrate.u_buffer.g_part[FAR_CHAN].filled[1]);
+    if (state != SLOT_FREE) begin
+      buffer_count += 4'(u_migrate.g_slot[0].u_slot.credit)
+          + 4'(u_migrate.g_slot[0].u_slot.tokens_out);
+    end
+
+    outputs_addressed = 1'b1;
+    if (u_migrate.u_buffer.g_part[FAR_CHAN].stage_valid) begin
+      outputs_addressed &= u_migrate.u_buffer.g_part[FAR_CHAN].stage_line.target == NEAR_CHAN
+          && u_migrate.u_buffer.g_part[FAR_CHAN].stage_line.slot == '0
+          && u_migrate.u_buffer.g_part[FAR_CHAN].stage_line.caddr
+          == {target_page, u_migrate.u_buffer.g_part[FAR_CHAN].stage_line.line};
+    end
+    if (u_migrate.u_buffer.g_part[FAR_CHAN].hold_valid) begin
+      outputs_addressed &= u_migrate.u_buffer.g_part[FAR_CHAN].hold_line.target == NEAR_CHAN
+          && u_migrate.u_buffer.g_part[FAR_CHAN].hold_line.slot == '0
+          && u_migrate.u_buffer.g_part[FAR_CHAN].hold_line.caddr
+          == {target_page, u_migrate.u_buffer.g_part[FAR_CHAN].hold_line.line};
+    end
+  end
+
+  // Slot steps of the one migration
+  i_before_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      requested && !u_migrate.request_valid || (state == SLOT_FREE && !frame_given && !committed));
+
+  i_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !u_migrate.request_valid || requested);
+
+  i_migrating :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !requested || u_migrate.request_valid || committed
+      || state inside {SLOT_FRAME, SLOT_INSTALL, SLOT_COPY, SLOT_COMMIT});
+
+  i_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !committed || (state inside {SLOT_DRAIN, SLOT_FREE} && requested));
+
+  i_frame_given :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_given == (committed || state inside {SLOT_INSTALL, SLOT_COPY, SLOT_COMMIT}));
+
+  i_other_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      3'(u_migrate.g_slot[1].u_slot.state) == SLOT_FREE && !u_migrate.g_slot[1].u_slot.active);
+
+  i_slot_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(state inside {SLOT_INSTALL, SLOT_COPY, SLOT_COMMIT})
+      || (u_migrate.g_slot[0].u_slot.dst_cpage == target_page
+      && u_migrate.g_slot[0].u_slot.dst_chan == NEAR_CHAN));
+
+  i_slot_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(state inside {SLOT_COPY, SLOT_COMMIT}) || u_migrate.g_slot[0].u_slot.src_chan == FAR_CHAN);
+
+  i_operation_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_migrate.g_slot[0].u_slot.op_sent == (state == SLOT_INSTALL ? install_pending :
+      state == SLOT_COMMIT ? commit_pending : 1'b0)
+      && (!install_pending || state == SLOT_INSTALL) && (!commit_pending || state == SLOT_COMMIT));
+
+  i_reported_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(u_migrate.g_slot[0].u_slot.report || u_migrate.g_slot[0].u_slot.release_frame)
+      || state == SLOT_DRAIN);
+
+  // Copy state of each line against the tokens and the counters
+  i_lines_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state inside {SLOT_FREE, SLOT_FRAME, SLOT_INSTALL}
+      || (all_copying | all_copied | token_mask) == issued);
+
+  i_token_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !token_pending || (state == SLOT_COPY && next_line != '0
+      && (GX_LINE_W + 1)'(token_line) == next_line - 1'b1
+      && !all_copying[token_line] && !all_copied[token_line]));
+
+  i_copying_in_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) all_copying == '0 || state == SLOT_COPY);
+
+  i_places_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) places_distinct && places_copying);
+
+  i_places_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == SLOT_FREE || ((GX_LINE_W + 1)'($countones(
+      all_copying
+  )) == place_count && u_migrate.g_slot[0].u_slot.tokens_out == (GX_LINE_W + 2)'(token_pending) +
+      (GX_LINE_W + 2)'(read_pending) && u_migrate.g_slot[0].u_slot.writes_out ==
+      (GX_LINE_W + 2)'(place_count) - (GX_LINE_W + 2)'(read_pending)));
+
+  i_buffer_entries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(buffer_count) == BUFFER_LINES
+      && !(u_migrate.u_buffer.g_part[FAR_CHAN].stage_valid
+      && u_migrate.u_buffer.g_part[FAR_CHAN].hold_valid)
+      && !u_migrate.u_buffer.g_part[NEAR_CHAN].stage_valid
+      && !u_migrate.u_buffer.g_part[NEAR_CHAN].hold_valid
+      && u_migrate.u_buffer.g_part[NEAR_CHAN].filled == '0);
+
+  i_outputs_addressed :
+  assert property (@(posedge clk) disable iff (!rst_n) outputs_addressed);
+
+  i_port_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_migrate.u_buffer.g_port[NEAR_CHAN].lock_valid
+      || (u_migrate.u_buffer.g_port[NEAR_CHAN].lock_index == FAR_CHAN
+      && u_migrate.u_buffer.g_part[FAR_CHAN].hold_valid));
+
+  // Held and mirrored writes of the watched line
+  i_held_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_count <= HELD_W'(1) && queued_valid == (held_count != '0)
+      && 32'(u_migrate.g_slot[0].u_slot.held) == 2 * 32'(held_count));
+
+  i_queued_copying :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !queued_valid || committed || (active && (copying || copied)));
+
+  // Shadow of the last write to the watched line
+  i_untouched_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      committed || copying || copied || source_value == last_value);
+
+  i_copying_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      committed || !copying || (queued_valid ? queued_value : source_value) == last_value);
+
+  i_copy_data :
+  assert property (@(posedge clk) disable iff (!rst_n) committed || watched_data);
+
   // A copied line holds the last write in the destination, so a read after
   // the commit, which goes there, returns it
   a_copied_line_current :
@@ -358,5 +602,9 @@ module gx_migrate_formal
   c_copied_after_held :
   cover property (@(posedge clk) disable iff (!rst_n)
       active && copied && held_before_copy && !queued_valid);
+
+  c_mirrored_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      active && copied && !queued_valid && translate_host);
 
 endmodule

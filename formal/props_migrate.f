@@ -1,0 +1,3 @@
+-f dv/unit/migrate/tb_migrate.f
+formal/gx_migrate_props.sv
+formal/gx_migrate_bind.sv
