@@ -126,10 +126,12 @@ module gx_bank_formal
   assume property (@(posedge clk) !mop_done || u_bank.mop_pending != '0);
 
   // Return no credit that was not taken
+  // The sub-queue counter starts with one spare place above the depth, so
+  // the limit must include it, or no trace passes reset.
   for (genvar h = 0; h < HOSTS; h++) begin : g_credit
     m_xq_credit :
     assume property (@(posedge clk) 32'(u_bank.xq_avail[h]) + 32'(u_bank.xq_give[h])
-        <= CFG.xq_depth + 32'(u_bank.xq_take[h]));
+        <= CFG.xq_depth + u_bank.XQ_SPARE + 32'(u_bank.xq_take[h]));
 
     m_miss_credit :
     assume property (@(posedge clk) 32'(u_bank.miss_avail[h]) + 32'(u_bank.miss_give[h])
