@@ -98,8 +98,9 @@ data corruption or hang.
        large parts.
    * - Gaps of the formal proofs
      - Limitation
-     - The read after a commit (migration engine) is proved only to depth 24,
-       because neither unbounded engine finished in about 10 minutes. The host
+     - The read after a commit (migration engine) is proved unbounded by
+       k-induction at the proof size for one migration with no copy error or abort, while the
+       bank holds one token and each channel one copy access at a time. The host
        ports are proved unbounded to give no extra or wrong response with four
        tags in use, and a response within 15 cycles with two tags in use while
        the bank queue, the memory and the host each wait at most 2 cycles. The
@@ -110,14 +111,16 @@ data corruption or hang.
        deferred-free queue or a stack to near memory at its size. Yosys's
        ``opt_dff -sat`` crashed now and then on the host-port harness before
        the word-level pass was run ahead of it, and a return of that crash
-       fails ``make formal``. ``formal/README.rst`` has the details.
+       fails ``make formal``. The guide *Formal proofs* has the details.
    * - Run time of ``make formal`` in CI
      - Observation
-     - The set needs about 1,800 s of processor time. In the CI run of this
-       version it ran beside ``make test``, ``make mutants`` and
-       ``make coverage`` and passed about 25 minutes after its start, and the
-       whole of ``bash .ci/run`` took 30 minutes. Under a load of about 33 on 8 cores it took 51 minutes.
-       ``formal/README.rst`` has the figures of each task.
+     - The set needs about 1,800 s of processor time (1,797 s in a run of
+       ``make formal JOBS=2``, which took 31 minutes at a load of 16 to 50 on
+       8 cores). In the CI run of release 1.0 it ran beside ``make test``,
+       ``make mutants`` and ``make coverage`` and passed about 25 minutes
+       after its start, and the whole of ``bash .ci/run`` took 30 minutes.
+       Under a load of about 33 on 8 cores it once took 51 minutes. The guide
+       *Formal proofs* has the figures of each task.
    * - Grant bound of the bank arbiters
      - Limitation, not in CI
      - The bound of *Channel sharing* for the bank arbiters is proved
@@ -126,8 +129,12 @@ data corruption or hang.
        the proof did not finish in 42 minutes. The bound is not shown to be
        tight, and it does not cover a wait with a relock in it, because the
        proof does not model how often the write-back buffer offers relocks.
-       ``make formal-bank`` runs the proof, and CI does not, because
-       ``make formal`` already takes about the time CI gives it.
+       ``make formal-bank`` runs the proof, and CI does not. Its four tasks
+       need 352 s of processor time, which at the rate the proofs get in CI
+       would make ``bash .ci/run`` about 5 minutes longer. Before its credit
+       limit took in the spare sub-queue place of the bank, the harness
+       admitted no trace after reset and its proofs passed without checking
+       anything. ``bank-cover`` failed then, and passes again now.
    * - Line and branch coverage
      - Failing test under coverage
      - ``make coverage`` meets its figures (98.8% of lines, 97.8% of
