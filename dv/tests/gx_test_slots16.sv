@@ -36,6 +36,7 @@ module gx_test_slots16;
   localparam int unsigned HOLD = 6_000;
   localparam int unsigned BUSY_SHARE = 2048;
   localparam int unsigned EPOCH_LOG2 = 12;
+  localparam int unsigned TOUCH_ROUND = 2048;
 
   // Copy rate runs: pages pinned with eight commands kept in flight, at each share
   localparam int unsigned RATE_RUNS = 2;
@@ -53,6 +54,7 @@ module gx_test_slots16;
   int watched[longint unsigned];
   int unsigned copy_outstanding[SLOTS];
   int copy_id_page[CHANNELS][256];
+  bit copy_started[SLOTS];
   int unsigned busy_now;
   int unsigned busy_peak;
   longint unsigned busy_cycle;
@@ -85,6 +87,7 @@ module gx_test_slots16;
               channel, caddr_t'(tb.axi_req[channel].ar.addr >> GX_LINE_OFFSET_W));
           if (watched.exists(frame)) begin
             copy_id_page[channel][tb.axi_req[channel].ar.id] = watched[frame];
+            copy_started[watched[frame]] = 1'b1;
             if (copy_outstanding[watched[frame]]++ == 0) busy_now++;
             if (busy_now > busy_peak) begin
               busy_peak  = busy_now;
@@ -186,13 +189,27 @@ module gx_test_slots16;
     env.reg_read(EPOCH, epoch);
     env.reg_poll(EPOCH, 32'h3, (epoch + 1) & 32'h3, 4 << EPOCH_LOG2, "epoch advance", matched);
     env.cycles(64);
-    for (int index = 0; index < COMMAND_DEPTH; index++) begin
-      host_ctl[AUTO_HOST].read(host_line(AUTO_HOST, FIRST_AUTO_PAGE + index, index));
-      host_ctl[AUTO_HOST].write(host_line(AUTO_HOST, FIRST_AUTO_PAGE + index, index + 1),
-                                random_line());
-    end
+
+    // Touch every hot page that has not started copying, again each round
+    // The tracker takes one sample per far channel and cycle, so a touch that meets a touch of
+    // another host on another bank may go uncounted.
     start = cycle;
-    while (busy_now < COMMAND_DEPTH && cycle - start < (2 << EPOCH_LOG2)) env.cycles(1);
+    for (int index = 0; index < COMMAND_DEPTH; index++) copy_started[index] = 1'b0;
+    while (busy_now < COMMAND_DEPTH && cycle - start < (2 << EPOCH_LOG2)) begin
+      int unsigned touched = 0;
+      for (int index = 0; index < COMMAND_DEPTH; index++) begin
+        if (copy_started[index]) continue;
+        host_ctl[AUTO_HOST].read(host_line(AUTO_HOST, FIRST_AUTO_PAGE + index, index));
+        host_ctl[AUTO_HOST].write(host_line(AUTO_HOST, FIRST_AUTO_PAGE + index, index + 1),
+                                  random_line());
+        touched++;
+      end
+      if (cycle != start) note($sformatf("%0d hot pages touched again", touched));
+      for (int wait_cycles = 0; wait_cycles < TOUCH_ROUND && busy_now < COMMAND_DEPTH &&
+           cycle - start < (2 << EPOCH_LOG2); wait_cycles++) begin
+        env.cycles(1);
+      end
+    end
     note($sformatf("%0d promoted pages copying after %0d cycles", busy_now, cycle - start));
     void'(expect_true(busy_now == COMMAND_DEPTH, $sformatf(
                       "%0d of %0d hot pages started copying", busy_now, COMMAND_DEPTH)));
