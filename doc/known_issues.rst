@@ -173,27 +173,41 @@ data corruption or hang.
      - ``gx_top_alone_then_all_large`` and ``gx_top_alone_then_all_small`` run
        one host alone on a far channel and then every host, with the far round
        trip cut to 8 cycles, and require AR and AW valid in at least 95% of
-       the cycles with every host backlogged. The large build passes with
-       99.9 to 100.0% in each direction and a longest gap of 134 cycles
-       against T(h) of 165. The small build gives 68.0% in each direction.
-       A host's stream stays on one page, so it passes one bank at a time, and
-       the 8 sub-queue credits of that host and bank cover about two thirds of
-       the credit loop of an alternating stream (*Translated sub-queues* in the
-       microarchitecture). With 12 credits, a trial not kept, the test gave
-       82.7%. The loss left then was that the two streams pass the same bank
-       in 42% of the cycles, where the bank grants one request per cycle
-       between them, so the bank queue of the waiting host fills and the
-       decoder holds its next requests, which go to other banks.
+       the cycles with every host backlogged. With sub-queues of 14 entries
+       the large build passes with 99.9 to 100.0% in each direction and a
+       longest gap of 134 cycles against T(h) of 165, and the small build gives
+       86.4% in each direction (68.0% at 8 entries). The credits now cover the
+       credit loop (*Translated sub-queues* in the microarchitecture). The
+       loss left is at the banks. A host's stream stays on one bank for a
+       page, and when the two streams pass one bank, the bank grants one
+       request per cycle between them, the queue of the waiting host fills
+       and its decoder stops. Bank queues of 16 entries gave 98.2%, but they
+       let every host hold more requests inside the block, and the victims of
+       ``gx_top_isolation_large`` then saw 13.9 to 25.8% more read latency
+       than without the aggressor, against 7.5 to 17.2% at 8, so the queues
+       stay at 8. Deeper queues with a limit on the requests that one host
+       holds in all the bank queues together might serve both tests. That was
+       not tried, because the decoder would need the pops of every bank.
        ``gx_top_alone_then_all_small`` stays in ``dv/tests.list`` marked as a
        known issue.
-   * - Sub-queues of 12 entries
-     - Not understood, design kept at 8
-     - With ``xq_depth`` at 12 in the large build, ``gx_top_slots16_large``
-       started none of its eight automatic promotions within 8,192 cycles,
-       where it starts all eight after about 1,140 cycles at 8, and the
-       promotion register still read 7 after 100,000 cycles. The small build
-       at 12 passed the same phase. The cause was not found, so the large and
-       small builds keep 8 entries.
+   * - Hot pages missed by the sampler
+     - Limitation
+     - The hot-page tracker takes one sample per far channel and cycle and
+       drops the others (*Hot-page tracker* in the microarchitecture), so
+       with ``SAMPLE_LOG2`` at 0 a touch that meets a touch of another host
+       on another bank, bound for the same far channel, is not counted. In
+       ``gx_top_slots16_large`` with sub-queues of 12 entries, the other
+       hosts' traffic moved by a few cycles and both touches of one of the
+       eight hot pages met such touches. The tracker never held that page,
+       and the policy engine promoted only the other seven, 460 to 1,020
+       cycles after their touches. The promotion count stayed at 7 because
+       the test turns automatic promotion off when its wait ends. The
+       sub-queues did not stall. The test now touches again, every 2,048
+       cycles, each hot page that has not started copying, and with
+       ``xq_depth`` at 12 and at 14 it then started all eight in 2,163
+       cycles (``make test``). A host whose few touches of a page fall in
+       cycles taken by other hosts can still miss a promotion that its
+       accesses would earn. The drops are counted in ``sample_drops``.
    * - Copy rate against the class share
      - Missed target, failing test
      - By *Migration* a far channel copies min(s / 4096, T / R) lines per

@@ -232,12 +232,35 @@ streaming over one page does. A read holds its credit for 9 cycles: 5 from
 admission to the sub-queue append, 1 to the issue stage, 1 to issue, and 2
 for the release to reach the bank's count. A write holds a second credit for
 the 6 cycles to the return at translation, so it costs 15 credit cycles. A
-stream that alternates reads and writes therefore needs 12 credits to admit
-one operation per cycle. The large and small builds keep ``xq_depth`` at 8,
-which limits such a stream to about two thirds of that rate, and the layout
-and proof builds keep 4 and 2. A depth of 12 in the large and small builds was
-tried and taken back, because with it ``gx_top_slots16_large`` started none of
-its eight automatic promotions (see the known issues).
+stream that alternates reads and writes at one operation per cycle therefore
+holds 12 credits on average. Just before one of its reads is admitted, the
+operations of the eight cycles before hold 11 credits (four reads, three
+writes that still hold both credits and one that holds one), and the
+admission needs a credit free besides the spare, so ``xq_depth`` must be at
+least 12. A head also waits in its sub-queue while the head of another host
+takes its direction of the channel, and each cycle of that wait keeps the
+credits of the operation for a cycle longer. The large and small builds keep
+``xq_depth`` at 14, 12 for the loop and 2 for that wait. In trials with bank
+queues of 16 entries, which remove most of the bank loss described below,
+``gx_top_alone_then_all_small`` (``make test``) found AR and AW valid in 90.7%
+of the cycles with every host backlogged at 12, 98.2% at 14 and 99.4% at 16.
+The layout and proof builds keep 4 and 2.
+
+Each bank holds a queue of ``bank_queue_depth`` requests for every host, and
+the decoder of a host holds one more. When the streams of two hosts pass one
+bank at once, the bank grants one request per cycle between them. A stream
+stays on one page, and so on one bank, for 64 requests, so the queue of the
+waiting host fills, its decoder stops, and the host's later requests wait
+behind it, whichever bank they go to. Once the streams have met, they tend to stay in step and meet
+again on the next bank. With sub-queues of 14 entries,
+``gx_top_alone_then_all_small`` found AR and AW valid in 86.4% of the cycles
+with every host backlogged at 8 entries and 98.2% at 16, where a host goes on
+filling its queue while it shares a bank and the two streams drift apart.
+Queues of 16 entries also let every host hold more requests inside the block,
+and the victims of ``gx_top_isolation_large`` then waited longer at the banks
+(13.9 to 25.8% more read latency than without the aggressor, against 7.5 to
+17.2% at 8). The large and small builds therefore keep ``bank_queue_depth`` at
+8 (see the known issues).
 
 Migration protocol
 ------------------
