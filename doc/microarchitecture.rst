@@ -244,7 +244,11 @@ credits of the operation for a cycle longer. The large and small builds keep
 queues of 16 entries, which remove most of the bank loss described below,
 ``gx_top_alone_then_all_small`` (``make test``) found AR and AW valid in 90.7%
 of the cycles with every host backlogged at 12, 98.2% at 14 and 99.4% at 16.
-The layout and proof builds keep 4 and 2.
+The victims of ``gx_top_isolation_large`` saw 7.5 to 17.2% more read latency
+than without the aggressor at 14, against 8.7 to 15.0% at 8, mostly in a
+longer wait for the bank grant (19.6 to 24.1 cycles against 16.3 to 21.3).
+Why the deeper sub-queues lengthen it was not examined. The layout and proof
+builds keep 4 and 2.
 
 Each bank holds a queue of ``bank_queue_depth`` requests for every host, and
 the decoder of a host holds one more. When the streams of two hosts pass one
