@@ -733,10 +733,11 @@ unchanged.
 Copy buffer
 -----------
 
-The copy buffer is split per source channel. Each part holds 64 lines for a
-far channel and 24 for a near channel (``copy_lines_far`` and
-``copy_lines_near`` of the configuration), on two single-port RAMs of half
-that depth. Each part takes one line in and gives one line out in every cycle.
+The copy buffer is split per source channel. Each part holds 128 lines for a
+far channel and 64 for a near channel in the large and small builds
+(``copy_lines_far`` and ``copy_lines_near`` of the configuration), on two
+single-port RAMs of half that depth. Each part takes one line in and gives one
+line out in every cycle.
 
 A slot reserves a line of its source channel's part before it sends a token,
 so the copy reads in flight on a channel never exceed the lines of its part. A
@@ -744,6 +745,56 @@ slot holds at most two unused reservations, and each part grants one per
 cycle, round robin over the slots. A line is released when it is read out of
 its RAM into the output stage, or when its read returns an error or is
 dropped, or when an aborted slot gives back an unused reservation.
+
+The part depth is set by the lifetime of a reservation, which runs from its
+grant until its line leaves the RAM. Without any wait, the lifetime is the sum
+of these steps:
+
+.. list-table:: Reservation lifetime without waits
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Step
+     - Far (cycles)
+     - Near (cycles)
+   * - Grant to the token at the translation stage
+     - 3
+     - 3
+   * - Token to the AR handshake (sub-queue, copy-read queue, class issue)
+     - 9
+     - 9
+   * - AR to the last R beat, the round trip R of the tier
+     - 120
+     - 40
+   * - R beat to the RAM write, and the write to the read into the output
+       stage
+     - 5
+     - 5
+   * - Total
+     - 137
+     - 57
+
+R is the round trip that the specification gives for each tier (about
+300 ns far, 120 cycles at 400 MHz, and about 40 cycles near). A
+``CLASS_SHARE`` above 2048 acts as 2048, so the largest rate of copy reads on
+one channel is 0.5 lines per cycle. A far part then needs 69 reservations and
+a near part 29 at any time, before any token waits for the share limiter or
+any line waits for its destination port. A far part of 64 lines was short of
+that, and at share 2048 ``copy_rate_large`` (``make test``) found it without a
+free line in 42% of the cycles. The far part has 128 lines, which covers a
+lifetime of 256 cycles at that rate, so tokens and lines can wait 119 cycles
+in all beyond the round trip before copies slow down. The near part has 64
+lines, which covers 128 cycles. The memory model of the testbench answers far reads
+in 126 cycles at the AXI port, which lengthens the far lifetime to about 143
+cycles and still leaves more than 100 cycles of margin.
+
+Both depths are powers of two, so the ring indices wrap without a compare
+against a partial depth. A far part's RAMs are 64 x 512 and a near part's
+32 x 512. The macro wrapper tiles either with 25 macros of 64 x 21, the same
+as the 32- and 12-word RAMs that they replace, so the larger parts cost no
+macro area and only the flops of their tags (10 bits a line). The layout build
+keeps parts of 8 and 4 lines in flops, because its slots, trackers and test
+traffic do not need more and ``make pnr`` must keep fitting.
 
 The two RAMs are not interleaved by the line number of the page, because read
 data returns out of order and two lines of one RAM could then arrive and leave
@@ -828,7 +879,7 @@ the sizes of the large build:
      - 1R1W
      - An allocation is written in the cycle of an error read.
    * - Copy buffer, two per source channel
-     - 32 or 12 x 512
+     - 64 or 32 x 512
      - 1P
      - One line is written or read per RAM and cycle.
 
