@@ -284,6 +284,17 @@ translation stage in one cycle is visible to the next operation.
    error and the abort operation are still mirrored, and the deferred entry of
    D, tagged at the abort operation, covers them.
 
+Slots are served in the order of their allocation. Each bank takes the
+installs, commits and aborts first, and then the tokens of the oldest slot
+whose host has a sub-queue credit, and the copy buffer grants its reservations
+in the same order. With round robin every page of a channel copied at the same
+pace, so all of them ran out of lines at about the same time and the channel
+had no copy read to issue until the next pages started. In age order the
+oldest page sends its tokens first, and its tail (the last reads and writes,
+the commit and the start of the next page) overlaps the copies of the pages
+behind it. A younger slot still sends tokens whenever the older ones cannot,
+for example while their owner has no sub-queue credit in their bank.
+
 The protocol was model-checked with rumur before the RTL was written (see
 ``model/README.rst`` for sizes and omissions). The model found that an abort
 could free its slot while a token of the slot was still queued. The token would
@@ -742,7 +753,7 @@ line out in every cycle.
 A slot reserves a line of its source channel's part before it sends a token,
 so the copy reads in flight on a channel never exceed the lines of its part. A
 slot holds at most two unused reservations, and each part grants one per
-cycle, round robin over the slots. A line is released when it is read out of
+cycle to the oldest slot that asks, by the order of allocation. A line is released when it is read out of
 its RAM into the output stage, or when its read returns an error or is
 dropped, or when an aborted slot gives back an unused reservation.
 

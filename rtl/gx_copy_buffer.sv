@@ -8,7 +8,8 @@ module gx_copy_buffer
     input logic clk,
     input logic rst_n,
 
-    // Entry reservations of the slots
+    // Entry reservations of the slots, granted to the oldest slot first
+    input  logic [CFG.slots-1:0][                              CFG.slots-1:0] slot_older,
     input  logic [CFG.slots-1:0]                                              credit_request,
     output logic [CFG.slots-1:0]                                              credit_grant,
     input  logic [CFG.slots-1:0]                                              reclaim_request,
@@ -90,8 +91,7 @@ module gx_copy_buffer
 
     logic [FREE_W-1:0] free_count;
     logic [SLOTS-1:0] credit_candidates;
-    logic [SLOTS-1:0] credit_arb_grant;
-    logic credit_arb_valid;
+    logic [SLOTS-1:0] credit_oldest;
     logic credit_give;
     logic [SLOTS-1:0] reclaim_candidates;
     logic [SLOTS-1:0] reclaim_pick;
@@ -128,22 +128,24 @@ module gx_copy_buffer
       end
     end
 
-    gx_rr_arb #(
-        .N(SLOTS)
-    ) u_credit_arb (
-        .clk(clk),
-        .rst_n(rst_n),
-        .request(credit_candidates),
-        .advance(credit_give),
-        .grant(credit_arb_grant),
-        // verilator lint_off PINCONNECTEMPTY
-        .grant_index(),
-        // verilator lint_on PINCONNECTEMPTY
-        .grant_valid(credit_arb_valid)
-    );
+    // Grant the oldest candidate
+    // Round robin spread the lines over every copying slot, so the slots ran
+    // out of lines to reserve together and the channel idled until new pages
+    // started. In age order one page at a time finishes its reservations, and
+    // its tail overlaps the copies of the next.
+    always_comb begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        credit_oldest[slot] = credit_candidates[slot];
+        for (int other = 0; other < SLOTS; other++) begin
+          if (credit_candidates[other] && slot_older[other][slot]) begin
+            credit_oldest[slot] = 1'b0;
+          end
+        end
+      end
+    end
 
-    assign credit_give = credit_arb_valid && free_count != '0;
-    assign partition_grant[part] = credit_give ? credit_arb_grant : '0;
+    assign credit_give = credit_candidates != '0 && free_count != '0;
+    assign partition_grant[part] = credit_give ? credit_oldest : '0;
 
     // Take back one unused reservation of an aborted slot per cycle
     assign reclaim_pick = reclaim_candidates & (~reclaim_candidates + SLOTS'(1));
@@ -300,6 +302,11 @@ module gx_copy_buffer
     a_stage_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
         hold_valid && stage_valid |-> out_taken[part]);
+
+    a_one_oldest :
+    assert property (@(posedge clk) disable iff (!rst_n) credit_candidates != '0 |-> $onehot(
+        credit_oldest
+    ));
 
     a_fuller_read :
     assert property (@(posedge clk) disable iff (!rst_n)

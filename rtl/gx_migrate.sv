@@ -99,6 +99,7 @@ module gx_migrate
   logic [SLOTS-1:0] credit_grant;
   logic [SLOTS-1:0] reclaim_request;
   logic [SLOTS-1:0] reclaim_grant;
+  logic [SLOTS-1:0][SLOTS-1:0] older;
 
   // Request stage
   logic ready_enable;
@@ -127,6 +128,7 @@ module gx_migrate
   logic [BANKS-1:0][SLOTS-1:0] bank_request;
   logic [BANKS-1:0][SLOTS-1:0] bank_grant;
   logic [BANKS-1:0][SLOT_INDEX_W-1:0] bank_grant_index;
+  logic [SLOTS-1:0] op_token;
 
   // Copy results per channel
   logic [CHANS-1:0] read_event;
@@ -232,6 +234,24 @@ module gx_migrate
   assign allocate = request_fire && !refuse;
   assign allocate_pick = slot_free & (~slot_free + SLOTS'(1));
 
+  // Order the slots by allocation
+  // A set bit older[a][b] marks slot a as allocated before slot b. A new slot
+  // becomes the youngest, so the bits between any two slots in use agree.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older <= '0;
+    end else if (allocate) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (allocate_pick[slot]) begin
+          for (int other = 0; other < SLOTS; other++) begin
+            older[slot][other] <= 1'b0;
+            older[other][slot] <= other != slot;
+          end
+        end
+      end
+    end
+  end
+
   // Grant free frames, one slot per tier each cycle
   for (genvar tier = 0; tier < TIERS; tier++) begin : g_frame
     always_comb begin
@@ -274,8 +294,19 @@ module gx_migrate
   // Offer each bank one operation of a host that can take it
   // The bank's ready is per host and does not depend on the offer, so the
   // engine picks among slots whose host is ready and every offer is taken.
+  // Installs, commits and aborts go first, since there are few of them, and
+  // then tokens of the oldest slot. Round robin over the tokens kept every
+  // page of a channel copying at the same pace, so all of them ran out of
+  // lines together and the channel idled until the next pages started.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      op_token[slot] = op[slot].kind == GX_MOP_TOKEN;
+    end
+  end
+
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic arb_valid;
+    logic [SLOTS-1:0] control_request;
+    logic [SLOTS-1:0] pick_from;
 
     always_comb begin
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -284,20 +315,37 @@ module gx_migrate
       end
     end
 
-    gx_rr_arb #(
-        .N(SLOTS)
-    ) u_mop_arb (
-        .clk(clk),
-        .rst_n(rst_n),
-        .request(bank_request[b]),
-        .advance(arb_valid),
-        .grant(bank_grant[b]),
-        .grant_index(bank_grant_index[b]),
-        .grant_valid(arb_valid)
-    );
+    // Pick the oldest slot of the first group that asks
+    assign control_request = bank_request[b] & ~op_token;
+    assign pick_from = (control_request != '0) ? control_request : bank_request[b];
 
-    assign mop_valid[b] = arb_valid;
+    always_comb begin
+      bank_grant[b] = '0;
+      bank_grant_index[b] = '0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        bank_grant[b][slot] = pick_from[slot];
+        for (int other = 0; other < SLOTS; other++) begin
+          if (pick_from[other] && older[other][slot]) begin
+            bank_grant[b][slot] = 1'b0;
+          end
+        end
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (bank_grant[b][slot]) begin
+          bank_grant_index[b] = SLOT_INDEX_W'(slot);
+        end
+      end
+    end
+
+    assign mop_valid[b] = bank_request[b] != '0;
     assign mop[b] = op[bank_grant_index[b]];
+
+`ifndef SYNTHESIS
+    a_one_op_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_request[b] != '0 |-> $onehot(
+        bank_grant[b]
+    ));
+`endif
   end
 
   always_comb begin
@@ -400,6 +448,7 @@ module gx_migrate
   ) u_buffer (
       .clk(clk),
       .rst_n(rst_n),
+      .slot_older(older),
       .credit_request(credit_request),
       .credit_grant(credit_grant),
       .reclaim_request(reclaim_request),
@@ -496,6 +545,7 @@ module gx_migrate
   logic [BANKS-1:0] mev_off_bank;
   logic [BANKS-1:0] mop_not_ready;
   logic page_twice;
+  logic [SLOTS-1:0][SLOTS-1:0] older_transposed;
 
   always_comb begin
     for (int chan = 0; chan < CHANS; chan++) begin
@@ -506,6 +556,11 @@ module gx_migrate
       mev_off_bank[b]  = mev_valid[b] && bank[slot_index(mev[b].slot)] != BANK_W'(b);
       mop_not_ready[b] = mop_valid[b] && !mop_ready[b][host_index(mop[b].host)];
     end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int other = 0; other < SLOTS; other++) begin
+        older_transposed[slot][other] = older[other][slot];
+      end
+    end
     page_twice = 1'b0;
     for (int first = 0; first < SLOTS; first++) begin
       for (int second = first + 1; second < SLOTS; second++) begin
@@ -514,6 +569,9 @@ module gx_migrate
       end
     end
   end
+
+  a_age_order :
+  assert property (@(posedge clk) disable iff (!rst_n) (older & older_transposed) == '0);
 
   a_mev_from_page_bank :
   assert property (@(posedge clk) disable iff (!rst_n) mev_off_bank == '0);
