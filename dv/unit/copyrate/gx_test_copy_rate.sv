@@ -17,6 +17,7 @@ module gx_test_copy_rate;
   localparam int unsigned IN_FLIGHT = 16;
   localparam int unsigned RUN_PAGES = 48;
   localparam int unsigned WARMUP_PAGES = 16;
+  localparam int unsigned ENGINE_PAGES = 8;
   localparam int unsigned WINDOW = 4096;
 
   // The rate is measured to within the completion poll and the command push
@@ -52,8 +53,12 @@ module gx_test_copy_rate;
     end
 
     // Every source page sits on one far channel, so that channel's read share bounds the rate
-    cycles_per_page = real'(done_cycle[$] - done_cycle[WARMUP_PAGES - 1]) /
-        real'(done_cycle.size() - WARMUP_PAGES);
+    // The rate is taken between two completions with eight pages left in the engine. Pages are
+    // partly copied at the first one, and the last completions of the run come faster while the
+    // engine empties, so a window up to the last completion would count work done before it.
+    cycles_per_page = real'(done_cycle[RUN_PAGES - ENGINE_PAGES - 1] -
+                            done_cycle[WARMUP_PAGES - 1]) /
+        real'(RUN_PAGES - ENGINE_PAGES - WARMUP_PAGES);
     allowed = 64.0 * 4096.0 / real'(share);
     note($sformatf(
          "CLASS_SHARE %0d: %.1f cycles per page, the share allows one page per %.1f",
