@@ -702,6 +702,19 @@ turn. A host's queue at a bank is empty when it has no request and no fill,
 replay or retry waiting, and at a channel when none of its sub-queues holds an
 entry.
 
+Each direction's share limiter keeps a level that gains ``CLASS_SHARE`` in
+every cycle and pays 4,096 for every transfer that the subordinate accepts.
+The level is capped below one transfer, so the class issues evenly and never
+in a burst. The limiter also counts the transfers of the trailing window in 17
+buckets of 256 cycles. When ``CLASS_SHARE`` is lowered, every bucket that holds
+a transfer from before the cut is marked, and while a marked bucket is left
+the class issues only while the buckets sum to less than the new share less
+one. A bucket loses its mark when it is cleared for reuse, at most 4,352
+cycles after the cut, and from then on the level alone keeps every window
+within the share. An earlier hold of a fixed 4,352 cycles also counted the
+transfers paced at the new share, so near its end it stopped the class for up
+to a bucket although no old transfer was left in the window.
+
 The class queue holds table reads in one queue of two entries per host, filled
 from the walker ports one read per cycle, and list reads, list writes,
 write-backs and copies in queues of their own. The host of the next charged read

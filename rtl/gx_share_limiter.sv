@@ -25,8 +25,6 @@ module gx_share_limiter #(
   localparam logic [BUCKET_INDEX_W-1:0] LAST_BUCKET = BUCKET_INDEX_W'(BUCKETS - 1);
   localparam int unsigned BUCKET_W = BUCKET_LOG2 + 1;
   localparam int unsigned RECENT_W = WINDOW_LOG2 + 2;
-  localparam int unsigned GUARD_W = WINDOW_LOG2 + 1;
-  localparam logic [GUARD_W-1:0] GUARD_CYCLES = GUARD_W'((1 << WINDOW_LOG2) + (1 << BUCKET_LOG2));
 
   logic [WINDOW_LOG2-1:0] level;
   logic [SUM_W-1:0] filled;
@@ -35,7 +33,7 @@ module gx_share_limiter #(
 
   logic [SHARE_W-1:0] share_last;
   logic share_cut;
-  logic [GUARD_W-1:0] guard;
+  logic [BUCKETS-1:0] bucket_old;
   logic [BUCKET_LOG2-1:0] bucket_age;
   logic [BUCKET_INDEX_W-1:0] bucket_index;
   logic [BUCKET_INDEX_W-1:0] bucket_next;
@@ -101,31 +99,48 @@ module gx_share_limiter #(
   // Without this a window that straddles a cut could hold the old share's
   // transfers and then the new share's on top. The margin of one covers a
   // transfer accepted in this cycle, which the buckets do not show yet.
+  // The hold lasts only while a bucket still counts transfers from before
+  // the cut. A fixed hold of a whole window also counted the transfers paced
+  // at the new share, and near its end it stopped the class for up to a
+  // bucket although no old transfer was left.
   assign share_cut   = share < share_last;
   assign recent_room = SUM_W'(recent) + SUM_W'(1) < SUM_W'(share);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       share_last <= '0;
-      guard <= '0;
+      bucket_old <= '0;
     end else begin
       share_last <= share;
-      if (share_cut) begin
-        guard <= GUARD_CYCLES;
-      end else if (guard != '0) begin
-        guard <= guard - 1'b1;
+      for (int b = 0; b < BUCKETS; b++) begin
+        if (bucket_age == '1 && bucket_next == BUCKET_INDEX_W'(b)) begin
+          bucket_old[b] <= 1'b0;
+        end else if (share_cut) begin
+          bucket_old[b] <= bucket[b] != '0 || (transfer && bucket_index == BUCKET_INDEX_W'(b));
+        end
       end
     end
   end
 
-  assign allow = paced_allow && (guard == '0 || recent_room) && !share_cut;
+  assign allow = paced_allow && (bucket_old == '0 || recent_room) && !share_cut;
 
 `ifndef SYNTHESIS
+  logic [BUCKETS-1:0] bucket_filled;
+
+  always_comb begin
+    for (int b = 0; b < BUCKETS; b++) begin
+      bucket_filled[b] = bucket[b] != '0;
+    end
+  end
+
   a_bucket_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) bucket_index <= LAST_BUCKET);
 
   a_bucket_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) transfer |-> bucket[bucket_index] != '1);
+
+  a_old_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) (bucket_old & ~bucket_filled) == '0);
 
   a_transfer_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(transfer));
