@@ -285,15 +285,19 @@ translation stage in one cycle is visible to the next operation.
    D, tagged at the abort operation, covers them.
 
 Slots are served in the order of their allocation. Each bank takes the
-installs, commits and aborts first, and then the tokens of the oldest slot
-whose host has a sub-queue credit, and the copy buffer grants its reservations
-in the same order. With round robin every page of a channel copied at the same
+installs, commits and aborts first, and then a token of the oldest slot whose
+host has a sub-queue credit, with the source channels of the tokens taking
+turns. The copy buffer grants its reservations in the same age order. With round robin every page of a channel copied at the same
 pace, so all of them ran out of lines at about the same time and the channel
 had no copy read to issue until the next pages started. In age order the
 oldest page sends its tokens first, and its tail (the last reads and writes,
 the commit and the start of the next page) overlaps the copies of the pages
 behind it. A younger slot still sends tokens whenever the older ones cannot,
-for example while their owner has no sub-queue credit in their bank.
+for example while their owner has no sub-queue credit in their bank. The turns
+between channels matter when one host copies on two channels through one
+bank. Tokens wait in the sub-queues for the share limiter and hold their
+credits meanwhile, so without turns the oldest page took every credit of the
+host for its own channel, and the other channel had no token to issue.
 
 The protocol was model-checked with rumur before the RTL was written (see
 ``model/README.rst`` for sizes and omissions). The model found that an abort

@@ -295,9 +295,12 @@ module gx_migrate
   // The bank's ready is per host and does not depend on the offer, so the
   // engine picks among slots whose host is ready and every offer is taken.
   // Installs, commits and aborts go first, since there are few of them, and
-  // then tokens of the oldest slot. Round robin over the tokens kept every
-  // page of a channel copying at the same pace, so all of them ran out of
-  // lines together and the channel idled until the next pages started.
+  // then tokens of the oldest slot of a source channel, the channels taking
+  // turns. Round robin over the slots kept every page of a channel copying at
+  // the same pace, so all of them ran out of lines together and the channel
+  // idled until the next pages started. The turns keep one channel's tokens,
+  // which wait for its share in the sub-queues, from taking every sub-queue
+  // credit of a host that copies on two channels.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       op_token[slot] = op[slot].kind == GX_MOP_TOKEN;
@@ -306,7 +309,12 @@ module gx_migrate
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic [SLOTS-1:0] control_request;
+    logic [SLOTS-1:0] token_request;
     logic [SLOTS-1:0] pick_from;
+    logic [CHANS-1:0] chan_request;
+    logic [CHANS-1:0] chan_grant;
+    logic [CHAN_W-1:0] chan_pick;
+    logic chan_valid;
 
     always_comb begin
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -315,9 +323,38 @@ module gx_migrate
       end
     end
 
+    // Take turns between the source channels of the tokens
+    always_comb begin
+      for (int chan = 0; chan < CHANS; chan++) begin
+        chan_request[chan] = 1'b0;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          chan_request[chan] |= bank_request[b][slot] && op_token[slot]
+              && src_chan[slot] == CHAN_W'(chan);
+        end
+      end
+    end
+
+    gx_rr_arb #(
+        .N(CHANS)
+    ) u_chan_arb (
+        .clk(clk),
+        .rst_n(rst_n),
+        .request(chan_request),
+        .advance(chan_valid && control_request == '0),
+        .grant(chan_grant),
+        .grant_index(chan_pick),
+        .grant_valid(chan_valid)
+    );
+
     // Pick the oldest slot of the first group that asks
-    assign control_request = bank_request[b] & ~op_token;
-    assign pick_from = (control_request != '0) ? control_request : bank_request[b];
+    always_comb begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        control_request[slot] = bank_request[b][slot] && !op_token[slot];
+        token_request[slot] = bank_request[b][slot] && op_token[slot] && src_chan[slot] == chan_pick;
+      end
+    end
+
+    assign pick_from = (control_request != '0) ? control_request : token_request;
 
     always_comb begin
       bank_grant[b] = '0;
@@ -341,6 +378,9 @@ module gx_migrate
     assign mop[b] = op[bank_grant_index[b]];
 
 `ifndef SYNTHESIS
+    a_chan_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chan_grant));
+
     a_one_op_grant :
     assert property (@(posedge clk) disable iff (!rst_n) bank_request[b] != '0 |-> $onehot(
         bank_grant[b]
