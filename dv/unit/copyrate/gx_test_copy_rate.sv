@@ -19,16 +19,29 @@ module gx_test_copy_rate;
   localparam int unsigned WARMUP_PAGES = 16;
   localparam int unsigned ENGINE_PAGES = 8;
   localparam int unsigned WINDOW = 4096;
+  localparam int unsigned SOURCE_CHANNEL = TB_NEAR_CHANS;
+  localparam logic [3:0] CLASS_QOS = 4'd1;
 
   // The rate is measured to within the completion poll and the command push
   localparam real RATE_MARGIN = 0.90;
 
   int unsigned next_page;
+  longint unsigned copy_reads;
+
+  // Count the class reads of the source channel, which are all copy reads here
+  always @(posedge tb.clk) begin
+    if (tb.rst_n === 1'b1 && tb.axi_req[SOURCE_CHANNEL].ar_valid === 1'b1 &&
+        tb.axi_rsp[SOURCE_CHANNEL].ar_ready === 1'b1 &&
+        tb.axi_req[SOURCE_CHANNEL].ar.qos == CLASS_QOS) begin
+      copy_reads++;
+    end
+  end
 
   // Move pages from far channel 0 to near, keeping every slot busy
   task automatic copy_run(int unsigned share, output real cycles_per_page);
     int unsigned ids[$];
     longint unsigned done_cycle[$];
+    longint unsigned done_reads[$];
     cpl_status_e status;
     real allowed;
     note($sformatf("copy run at CLASS_SHARE %0d", share));
@@ -40,6 +53,7 @@ module gx_test_copy_rate;
         env.wait_completion(ids.pop_front(), 400_000, status);
         void'(expect_true(status == CPL_DONE, $sformatf("PIN completed %s", status.name())));
         done_cycle.push_back(cycle);
+        done_reads.push_back(copy_reads);
       end
       id = env.take_command_id();
       env.push_command(OP_PIN, env.pool_page(0, next_page), 0, GX_TIER_NEAR, 0, 0, 0, id);
@@ -50,15 +64,16 @@ module gx_test_copy_rate;
       env.wait_completion(ids.pop_front(), 400_000, status);
       void'(expect_true(status == CPL_DONE, $sformatf("PIN completed %s", status.name())));
       done_cycle.push_back(cycle);
+      done_reads.push_back(copy_reads);
     end
 
     // Every source page sits on one far channel, so that channel's read share bounds the rate
-    // The rate is taken between two completions with eight pages left in the engine. Pages are
-    // partly copied at the first one, and the last completions of the run come faster while the
-    // engine empties, so a window up to the last completion would count work done before it.
-    cycles_per_page = real'(done_cycle[RUN_PAGES - ENGINE_PAGES - 1] -
-                            done_cycle[WARMUP_PAGES - 1]) /
-        real'(RUN_PAGES - ENGINE_PAGES - WARMUP_PAGES);
+    // The rate is taken from the copy reads between two completions with eight pages left in the
+    // engine. Pages are partly copied at any completion and finish out of order, so the spacing
+    // of completions misses the rate by up to a few pages of work.
+    cycles_per_page = real'(GX_LINES_PER_PAGE) *
+        real'(done_cycle[RUN_PAGES - ENGINE_PAGES - 1] - done_cycle[WARMUP_PAGES - 1]) /
+        real'(done_reads[RUN_PAGES - ENGINE_PAGES - 1] - done_reads[WARMUP_PAGES - 1]);
     allowed = 64.0 * 4096.0 / real'(share);
     note($sformatf(
          "CLASS_SHARE %0d: %.1f cycles per page, the share allows one page per %.1f",
