@@ -197,31 +197,28 @@ data corruption or hang.
    * - Copy rate against the class share
      - Missed target, failing test
      - By *Migration* a far channel copies min(s / 4096, T / R) lines per
-       cycle, where T is the 16 copy trackers and the shared trackers that no
-       ``HOST_TRACKER_MIN`` reserves, and R the far round trip. The share is
-       the smaller term in these tests, so a page should take 512 cycles at
-       share 512 and 128 at 2048. ``copy_rate_large`` measures 514.6 cycles a
-       page at 512 and 167.9 at 2048. ``gx_top_slots16_large`` measures 522 to
-       539 cycles a page at 512 and 174 to 178 at 2048 on the far channels,
-       and ``gx_top_slots16_small`` 515 to 516 and 140 to 141 on its one far
-       channel. Each test asserts the share's
-       figure to within one read, so all three fail by 1 to 5% at 512 and by
-       10 to 39% at 2048, and stay in ``dv/tests.list`` marked as known
-       issues. At 2048 a probe of ``copy_rate_large`` over 5,000 cycles found
-       no wait after the limiter (a copy read issues in the cycle its token
-       reaches the class, and the token queue was empty in 63% of cycles), no
-       wait in the copy buffer (it held less than one line on average) and
-       few waits at the near channels (a copy write waited in 8% of the cycles
-       it was offered). The far part's 64 reservations were all in use
-       in 42% of cycles. A reservation lives about 140 cycles: 3 from its grant
-       to the token, and 135 from the token to the read data, at the memory
-       model's far round trip of 126 cycles. The part therefore allows at most
-       0.46 lines per cycle (140 cycles a page), whereas 64 / R assumes a
-       reservation lasts one round trip. In another 21% of cycles no slot
-       asked for a line, because only 7.6 of the 16 slots were busy on average
-       and the copying ones had reserved all their lines. Neither the part
-       size nor the supply of migrations is in the channel, and neither was
-       changed. The loss of 1% at 512 was not examined.
+       cycle, so a page should take 512 cycles at share 512 and 128 at 2048.
+       ``copy_rate_large`` (``make test``) measures 512.0 and 128.0 cycles a
+       page, and ``gx_top_slots16_small`` 510 and 128 on its far channel, so
+       both pass. ``gx_top_slots16_large`` measures 513 cycles a page at 512
+       and 152 to 156 at 2048 on its two far channels while its eight pins
+       run. Its pins are pages of one host whose table entries sit in one
+       bank, so the tokens of both far channels draw on that host's 8
+       sub-queue credits in the bank (*Translated sub-queues* in the
+       microarchitecture). A token holds its credit for at least 9 cycles, and
+       two channels at 0.5 lines per cycle would need 9 credits without any
+       wait, so each channel gets at most about 0.44 lines per cycle. A
+       sub-queue also moves at most one token every two cycles into the
+       copy-read queue, because the entry behind a token in the issue stage is
+       never picked, which leaves no slack at 2048 even on one channel. At 512
+       a probe of the run found no cycle between the first and the last page
+       in which the limiter allowed a copy read and none was waiting. The test
+       counts reads only in the cycles with all eight commands in flight,
+       which leave out the 18 cycles of each command push, and there it counts
+       598 reads where 599.25 are expected, just outside the one read that
+       the check allows. From the first to the last copy read the run makes
+       768 reads in 6,137 cycles on each far channel, within the share. The
+       test stays in ``dv/tests.list`` marked as a known issue.
    * - Policy actions on a page that changed in flight
      - Weakness by design, not simulated
      - Once a swap demotion has been sent, the host's kept page can still
