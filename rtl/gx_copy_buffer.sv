@@ -129,10 +129,8 @@ module gx_copy_buffer
     end
 
     // Grant the oldest candidate
-    // Round robin spread the lines over every copying slot, so the slots ran
-    // out of lines to reserve together and the channel idled until new pages
-    // started. In age order one page at a time finishes its reservations, and
-    // its tail overlaps the copies of the next.
+    // Reservations follow the age order in which the banks take tokens, so
+    // the oldest page is never held back by a younger one's reservations.
     always_comb begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         credit_oldest[slot] = credit_candidates[slot];
