@@ -820,9 +820,14 @@ Both depths are powers of two, so the ring indices wrap without a compare
 against a partial depth. A far part's RAMs are 64 x 512 and a near part's
 32 x 512. The macro wrapper tiles either with 25 macros of 64 x 21, the same
 as the 32- and 12-word RAMs that they replace, so the larger parts cost no
-macro area and only the flops of their tags (10 bits a line). The layout build
-keeps parts of 8 and 4 lines in flops, because its slots, trackers and test
-traffic do not need more and ``make pnr`` must keep fitting.
+macro area and only the flops of their tags (10 bits a line). With
+``make synth SYNTH_TOP=gx_migrate`` the engine of the large build takes 200
+macros at either depth and 11,785 registers against 9,455, and it meets the
+clock by the layout estimate. The layout build keeps parts of 8 and 4 lines in
+flops, because its slots, trackers and test traffic do not need more and
+``make pnr`` must keep fitting. By ``make synth SYNTH_TOP=gx_top_layout
+SYNTH_FILES=syn/gx_top_layout.f`` its area grew by 0.1% with the changes to
+the engine and the share limiter.
 
 The two RAMs are not interleaved by the line number of the page, because read
 data returns out of order and two lines of one RAM could then arrive and leave
