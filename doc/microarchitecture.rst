@@ -311,6 +311,21 @@ translation stage in one cycle is visible to the next operation.
    error and the abort operation are still mirrored, and the deferred entry of
    D, tagged at the abort operation, covers them.
 
+Slots are served in the order of their allocation. Each bank takes the
+installs, commits and aborts first, and then a token of the oldest slot whose
+host has a sub-queue credit, with the source channels of the tokens taking
+turns. The copy buffer grants its reservations in the same age order. With round robin every page of a channel copied at the same
+pace, so all of them ran out of lines at about the same time and the channel
+had no copy read to issue until the next pages started. In age order the
+oldest page sends its tokens first, and its tail (the last reads and writes,
+the commit and the start of the next page) overlaps the copies of the pages
+behind it. A younger slot still sends tokens whenever the older ones cannot,
+for example while their owner has no sub-queue credit in their bank. The turns
+between channels matter when one host copies on two channels through one
+bank. Tokens wait in the sub-queues for the share limiter and hold their
+credits meanwhile, so without turns the oldest page took every credit of the
+host for its own channel, and the other channel had no token to issue.
+
 The protocol was model-checked with rumur before the RTL was written (see
 ``model/README.rst`` for sizes and omissions). The model found that an abort
 could free its slot while a token of the slot was still queued. The token would
@@ -717,6 +732,19 @@ turn. A host's queue at a bank is empty when it has no request and no fill,
 replay or retry waiting, and at a channel when none of its sub-queues holds an
 entry.
 
+Each direction's share limiter keeps a level that gains ``CLASS_SHARE`` in
+every cycle and pays 4,096 for every transfer that the subordinate accepts.
+The level is capped below one transfer, so the class issues evenly and never
+in a burst. The limiter also counts the transfers of the trailing window in 17
+buckets of 256 cycles. When ``CLASS_SHARE`` is lowered, every bucket that holds
+a transfer from before the cut is marked, and while a marked bucket is left
+the class issues only while the buckets sum to less than the new share less
+one. A bucket loses its mark when it is cleared for reuse, at most 4,352
+cycles after the cut, and from then on the level alone keeps every window
+within the share. An earlier hold of a fixed 4,352 cycles also counted the
+transfers paced at the new share, so near its end it stopped the class for up
+to a bucket although no old transfer was left in the window.
+
 The class queue holds table reads in one queue of two entries per host, filled
 from the walker ports one read per cycle, and list reads, list writes,
 write-backs and copies in queues of their own. The host of the next charged read
@@ -759,17 +787,73 @@ unchanged.
 Copy buffer
 -----------
 
-The copy buffer is split per source channel. Each part holds 64 lines for a
-far channel and 24 for a near channel (``copy_lines_far`` and
-``copy_lines_near`` of the configuration), on two single-port RAMs of half
-that depth. Each part takes one line in and gives one line out in every cycle.
+The copy buffer is split per source channel. Each part holds 128 lines for a
+far channel and 64 for a near channel in the large and small builds
+(``copy_lines_far`` and ``copy_lines_near`` of the configuration), on two
+single-port RAMs of half that depth. Each part takes one line in and gives one
+line out in every cycle.
 
 A slot reserves a line of its source channel's part before it sends a token,
 so the copy reads in flight on a channel never exceed the lines of its part. A
 slot holds at most two unused reservations, and each part grants one per
-cycle, round robin over the slots. A line is released when it is read out of
+cycle to the oldest slot that asks, by the order of allocation. A line is released when it is read out of
 its RAM into the output stage, or when its read returns an error or is
 dropped, or when an aborted slot gives back an unused reservation.
+
+The part depth is set by the lifetime of a reservation, which runs from its
+grant until its line leaves the RAM. Without any wait, the lifetime is the sum
+of these steps:
+
+.. list-table:: Reservation lifetime without waits
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Step
+     - Far (cycles)
+     - Near (cycles)
+   * - Grant to the token at the translation stage
+     - 3
+     - 3
+   * - Token to the AR handshake (sub-queue, copy-read queue, class issue)
+     - 9
+     - 9
+   * - AR to the last R beat, the round trip R of the tier
+     - 120
+     - 40
+   * - R beat to the RAM write, and the write to the read into the output
+       stage
+     - 5
+     - 5
+   * - Total
+     - 137
+     - 57
+
+R is the round trip that the specification gives for each tier (about
+300 ns far, 120 cycles at 400 MHz, and about 40 cycles near). A
+``CLASS_SHARE`` above 2048 acts as 2048, so the largest rate of copy reads on
+one channel is 0.5 lines per cycle. A far part then needs 69 reservations and
+a near part 29 at any time, before any token waits for the share limiter or
+any line waits for its destination port. A far part of 64 lines was short of
+that, and at share 2048 ``copy_rate_large`` (``make test``) found it without a
+free line in 42% of the cycles. The far part has 128 lines, which covers a
+lifetime of 256 cycles at that rate, so tokens and lines can wait 119 cycles
+in all beyond the round trip before copies slow down. The near part has 64
+lines, which covers 128 cycles. The memory model of the testbench answers far reads
+in 126 cycles at the AXI port, which lengthens the far lifetime to about 143
+cycles and still leaves more than 100 cycles of margin.
+
+Both depths are powers of two, so the ring indices wrap without a compare
+against a partial depth. A far part's RAMs are 64 x 512 and a near part's
+32 x 512. The macro wrapper tiles either with 25 macros of 64 x 21, the same
+as the 32- and 12-word RAMs that they replace, so the larger parts cost no
+macro area and only the flops of their tags (10 bits a line). With
+``make synth SYNTH_TOP=gx_migrate`` the engine of the large build takes 200
+macros at either depth and 11,785 registers against 9,455, and it meets the
+clock by the layout estimate. The layout build keeps parts of 8 and 4 lines in
+flops, because its slots, trackers and test traffic do not need more and
+``make pnr`` must keep fitting. By ``make synth SYNTH_TOP=gx_top_layout
+SYNTH_FILES=syn/gx_top_layout.f`` its area grew by 0.1% with the changes to
+the engine and the share limiter.
 
 The two RAMs are not interleaved by the line number of the page, because read
 data returns out of order and two lines of one RAM could then arrive and leave
@@ -854,7 +938,7 @@ the sizes of the large build:
      - 1R1W
      - An allocation is written in the cycle of an error read.
    * - Copy buffer, two per source channel
-     - 32 or 12 x 512
+     - 64 or 32 x 512
      - 1P
      - One line is written or read per RAM and cycle.
 
