@@ -697,7 +697,7 @@ module tb_migrate_bench
             int waited = record[slot].ready_wait;
             count_commit_timed++;
             if (waited > commit_wait_max) commit_wait_max = waited;
-            check(waited <= COMMIT_WAIT, $sformatf(
+            check(longint'(waited) <= COMMIT_WAIT, $sformatf(
                   "commit of slot %0d offered after %0d ready cycles", slot, waited));
           end
         end
