@@ -477,9 +477,11 @@ to issue, plus two migration-class transfers paced by the share limiter (at most
 
 The copy buffer does not limit copies. Each source channel has its own
 part of the copy buffer, with room for the lines that it has read and not yet
-written: 64 lines for a far channel and 24 for a near channel. A channel whose
-round trip is R cycles can therefore keep up a copy rate of 64 / R lines per
-cycle (far) or 24 / R (near), which covers every ``CLASS_SHARE`` up to 2048
+written: 128 lines for a far channel and 64 for a near channel. A line's room
+is taken about 17 cycles before its read is issued, so on a channel whose
+round trip is R cycles a room lasts about R + 17 cycles, and the channel can
+keep up a copy rate of 128 / (R + 17) lines per cycle (far) or 64 / (R + 17)
+(near), which covers every ``CLASS_SHARE`` up to 2048
 (one half) at the far round trip of about 120 cycles and the near round trip
 of about 40. Every copy of a line is one class read on the source channel and
 one class write on the destination channel, so with enough slots busy a

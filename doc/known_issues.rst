@@ -154,9 +154,7 @@ data corruption or hang.
      - ``make elab`` passes, but warns that a read can pass the end of
        arrays whose depths are not powers of two: the 224-word RAMs of each
        channel's trackers (``rtl/gx_chan_tracker.sv`` and
-       ``rtl/gx_chan_tracker_cpl.sv``),
-       the 12-line RAMs and tags of a near channel's copy buffer part
-       (``rtl/gx_copy_buffer.sv``), and the 224 copy records of the class
+       ``rtl/gx_chan_tracker_cpl.sv``) and the 224 copy records of the class
        (``borrow_info`` of ``rtl/gx_chan_class_borrow.sv``). Every index is produced
        by a counter or a free list that stays below the depth. The RAM wrapper
        asserts in simulation that every enabled address lies below its depth,

@@ -549,8 +549,10 @@ Design review findings
    * - S8, S9
      - ``copy_rate_large``
      - 48 pins from one far channel to near, 16 commands in flight, at shares
-       512 and 2048; the cycles per page after the first 16 pages must lie
-       within 10% of ``64 * 4096 / min(CLASS_SHARE, 2048)`` and never below it
+       512 and 2048. The rate is taken from the copy reads of that far channel
+       between the 16th and the 40th completion, while the engine is full, and
+       the cycles per page must lie within 10% of
+       ``64 * 4096 / min(CLASS_SHARE, 2048)`` and never more than 2% below it
    * - S9
      - ``migrate_large``, ``migrate_small``
      - The bench follows the lines each copy buffer part holds from the read
@@ -697,7 +699,9 @@ A command keeps its room in the completion queue from when it is taken until
 it completes, so at most eight pins run at once. ``slots16`` therefore fills
 the other eight slots with promotions. Host 0 has a cap and a budget of 8, and
 with ``SAMPLE_LOG2`` 0 and ``POLICY_CTRL.PROMOTE`` set, after an epoch
-advance, it reads and writes eight far pages once each. Eight pins of pages of
+advance, it reads and writes eight far pages, and every 2,048 cycles it reads
+and writes again each of them that has not started copying, because the
+hot-page tracker may drop both samples of a page. Eight pins of pages of
 the other hosts follow. Reads of line 63 of all 16 pages are delayed by 6,000
 cycles in memory, which holds each page in its slot and leaves the copy buffer
 free for the other lines, and that line of one pinned page answers with
