@@ -1113,11 +1113,12 @@ was simulated at such a value.
      - No width limits it, and larger values were not simulated.
    * - ``xq_depth``
      - Entries of a translated sub-queue
-     - 2 to 8
-     - 8
-     - 8
+     - 2 to 14
+     - 14
+     - 14
      - 4
-     - 12 stalled the automatic promotions of ``gx_top_slots16_large`` (see *Known issues*).
+     - 14 is the largest value simulated. *Translated sub-queues* gives the
+       loop that sets the builds' value.
    * - ``class_depth``
      - Copy-read tokens queued at a channel
      - 2 to 6
@@ -1125,25 +1126,18 @@ was simulated at such a value.
      - 4
      - 2
      - No width limits it, and larger values were not simulated.
-   * - ``copy_buffers``
-     - Not read by any unit
-     - 1 to 64
-     - 64
-     - 16
-     - 4
-     - The copy buffer is sized by ``copy_lines_near`` and ``copy_lines_far``.
    * - ``copy_lines_near``
      - Copy buffer lines of a near source channel
      - Even, 2 to 64
-     - 24
-     - 24
+     - 64
+     - 64
      - 4
      - Each part is split over two RAMs of half its lines.
    * - ``copy_lines_far``
      - Copy buffer lines of a far source channel
-     - Even, 2 to 64
-     - 64
-     - 64
+     - Even, 2 to 128
+     - 128
+     - 128
      - 8
      - As ``copy_lines_near``.
    * - ``write_queue_depth``

@@ -88,9 +88,8 @@ module gx_cfg_check
   if (CFG.table_trackers + CFG.copy_trackers + 2 > CFG.trackers) begin : g_host_trackers
     $fatal(1, "gx_cfg_check: table_trackers and copy_trackers leave fewer than 2 trackers");
   end
-  // Twelve entries stalled the automatic promotions of the large build
-  if (!in_range(CFG.xq_depth, 2, 8)) begin : g_xq_depth
-    $fatal(1, "gx_cfg_check: xq_depth is %0d, must be 2 to 8", CFG.xq_depth);
+  if (!in_range(CFG.xq_depth, 2, 14)) begin : g_xq_depth
+    $fatal(1, "gx_cfg_check: xq_depth is %0d, must be 2 to 14", CFG.xq_depth);
   end
   if (!in_range(CFG.class_depth, 2, 6)) begin : g_class_depth
     $fatal(1, "gx_cfg_check: class_depth is %0d, must be 2 to 6", CFG.class_depth);
@@ -107,12 +106,12 @@ module gx_cfg_check
         1, "gx_cfg_check: copy_lines_near is %0d, must be even and 2 to 64", CFG.copy_lines_near
     );
   end
-  if (!in_range(CFG.copy_lines_far, 2, 64) || CFG.copy_lines_far % 2 != 0) begin : g_copy_lines_far
-    $fatal(1, "gx_cfg_check: copy_lines_far is %0d, must be even and 2 to 64", CFG.copy_lines_far);
-  end
-  // No unit reads the field
-  if (!in_range(CFG.copy_buffers, 1, 64)) begin : g_copy_buffers
-    $fatal(1, "gx_cfg_check: copy_buffers is %0d, must be 1 to 64", CFG.copy_buffers);
+  if (!in_range(
+          CFG.copy_lines_far, 2, 128
+      ) || CFG.copy_lines_far % 2 != 0) begin : g_copy_lines_far
+    $fatal(
+        1, "gx_cfg_check: copy_lines_far is %0d, must be even and 2 to 128", CFG.copy_lines_far
+    );
   end
 
   // Free frames

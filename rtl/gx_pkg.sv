@@ -78,7 +78,6 @@ package gx_pkg;
     int unsigned bank_queue_depth;
     int unsigned xq_depth;
     int unsigned class_depth;
-    int unsigned copy_buffers;
     int unsigned copy_lines_near;
     int unsigned copy_lines_far;
     int unsigned write_queue_depth;
@@ -113,7 +112,6 @@ package gx_pkg;
       bank_queue_depth: 8,
       xq_depth: 14,
       class_depth: 4,
-      copy_buffers: 64,
       copy_lines_near: 64,
       copy_lines_far: 128,
       write_queue_depth: 4,
@@ -148,7 +146,6 @@ package gx_pkg;
       bank_queue_depth: 8,
       xq_depth: 14,
       class_depth: 4,
-      copy_buffers: 16,
       copy_lines_near: 64,
       copy_lines_far: 128,
       write_queue_depth: 4,
@@ -185,7 +182,6 @@ package gx_pkg;
       bank_queue_depth: 4,
       xq_depth: 4,
       class_depth: 2,
-      copy_buffers: 4,
       copy_lines_near: 4,
       copy_lines_far: 8,
       write_queue_depth: 4,
@@ -222,7 +218,6 @@ package gx_pkg;
       bank_queue_depth: 2,
       xq_depth: 2,
       class_depth: 2,
-      copy_buffers: 2,
       copy_lines_near: 2,
       copy_lines_far: 2,
       write_queue_depth: 2,

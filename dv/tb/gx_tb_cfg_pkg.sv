@@ -27,7 +27,6 @@ package gx_tb_cfg_pkg;
       bank_queue_depth: 6,
       xq_depth: 8,
       class_depth: 6,
-      copy_buffers: 12,
       copy_lines_near: 20,
       copy_lines_far: 40,
       write_queue_depth: 3,

@@ -29,7 +29,6 @@ module gx_remap_tb #(
       bank_queue_depth: 4,
       xq_depth: 4,
       class_depth: 4,
-      copy_buffers: 16,
       copy_lines_near: 24,
       copy_lines_far: 64,
       write_queue_depth: 2,
