@@ -24,13 +24,17 @@ data corruption or hang.
        translated queue to AR 8.1 to 8.6 against 5.5 to 6.1, AR to R 84.4 to
        84.6 against 84.1 to 84.2, and R to response 4.7 to 4.8 against 4.8.
        The CI length of the test, ``gx_top_isolation_large`` (20,000 cycles),
-       fails with its listed seed by a hair: victim 5 sees 121.4 cycles
-       against 105.6 without the aggressor (just over 15%), and the other
-       victims 8.7 to 14.9%, with 95.5 to 98.0% of their demand. Over 20,000
-       cycles one victim's mean moves by several points with the seed and
-       with small changes of timing: the same test gave 9.1 to 14.9% before
-       the spare sub-queue credit and 6.6 to 18.3% in a trial with sub-queues
-       of 12 entries, and passed with seed 12345 in that trial. The bank wait
+       fails with its listed seed on the design with sub-queues of 14 entries:
+       victims 1, 3 and 7 see 15.1%, 17.2% and 15.8% more read latency than
+       without the aggressor (127.2 against 110.5, 126.1 against 107.6 and
+       126.6 against 109.3 cycles), and the other victims 7.5 to 15.0%, with
+       94.9 to 98.3% of their demand. With 8 entries the same test gave 8.7
+       to 15.0%, one victim just over. The deeper sub-queues raised every
+       victim's wait for a bank grant from 16.3 to 21.3 cycles to 19.6 to
+       24.1, for a reason not found. Over 20,000 cycles one victim's mean
+       also moves by several points with the seed and with small changes of
+       timing (6.6 to 18.3% in an earlier trial with 12 entries, which passed
+       with seed 12345). The bank wait
        is the largest term. It is mostly victims queueing behind each other in
        the cycles left after the aggressor's grants within its rate (its
        lookup and its fill with the request, two per miss). The test stays in
@@ -193,8 +197,8 @@ data corruption or hang.
        and its decoder stops. Bank queues of 16 entries gave 98.2%, but they
        let every host hold more requests inside the block, and the victims of
        ``gx_top_isolation_large`` then saw 13.9 to 25.8% more read latency
-       than without the aggressor, against 7.5 to 17.2% at 8, so the queues
-       stay at 8. Deeper queues with a limit on the requests that one host
+       than without the aggressor, against 7.5 to 17.2% with bank queues of
+       8, so the queues stay at 8. Deeper queues with a limit on the requests that one host
        holds in all the bank queues together might serve both tests. That was
        not tried, because the decoder would need the pops of every bank.
        ``gx_top_alone_then_all_small`` stays in ``dv/tests.list`` marked as a
@@ -223,17 +227,17 @@ data corruption or hang.
        cycle, so a page should take 512 cycles at share 512 and 128 at 2048.
        ``copy_rate_large`` (``make test``) measures 512.0 and 128.0 cycles a
        page, and ``gx_top_slots16_small`` 510 and 128 on its far channel, so
-       both pass. ``gx_top_slots16_large`` measures 513 cycles a page at 512
-       and 152 to 156 at 2048 on its two far channels while its eight pins
-       run. Its pins are pages of one host whose table entries sit in one
-       bank, so the tokens of both far channels draw on that host's 8
-       sub-queue credits in the bank (*Translated sub-queues* in the
-       microarchitecture). A token holds its credit for at least 9 cycles, and
-       two channels at 0.5 lines per cycle would need 9 credits without any
-       wait, so each channel gets at most about 0.44 lines per cycle. A
-       sub-queue also moves at most one token every two cycles into the
-       copy-read queue, because the entry behind a token in the issue stage is
-       never picked, which leaves no slack at 2048 even on one channel. At 512
+       both pass. ``gx_top_slots16_large`` measures 511 to 513 cycles a page at 512
+       and 131 to 135 at 2048 on its two far channels while its eight pins
+       run, with sub-queues of 14 entries (152 to 156 at 2048 with 8). Its
+       pins are pages of one host whose table entries sit in one bank, so the
+       tokens of both far channels draw on that host's sub-queue credits in
+       the bank (*Translated sub-queues* in the microarchitecture). With 8
+       credits a token's hold of at least 9 cycles capped each channel at
+       about 0.44 lines per cycle. With 14 that cap is gone, and what is left
+       at 2048 is that a sub-queue moves at most one token every two cycles
+       into the copy-read queue, because the entry behind a token in the issue
+       stage is never picked. That pick was not changed in this version. At 512
        a probe of the run found no cycle between the first and the last page
        in which the limiter allowed a copy read and none was waiting. The test
        counts reads only in the cycles with all eight commands in flight,

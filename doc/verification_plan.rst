@@ -1295,11 +1295,12 @@ self-tests also pass on Verilator, on both builds.
    * - ``alone_then_all``
      - pass
      - fail
-     - 68.0% of cycles with AR and AW valid on the small build, against 95%
+     - 86.4% of cycles with AR and AW valid on the small build, against 95%
    * - ``slots16``
      - fail
-     - fail
-     - Copy rate against the class share, see the known issues
+     - pass
+     - Copy rate against the class share on the large build, see the known
+       issues
    * - ``hot_lines``
      - pass
      - pass
