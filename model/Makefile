@@ -7,7 +7,9 @@ RUMUR ?= rumur
 CC := cc
 CFLAGS := -O2 -mcx16 -pthread
 
-VERIFIERS := gx_migrate gx_migrate_progress gx_bank_pipe gx_bank_pipe_progress
+MIGRATE_KINDS := gx_migrate
+VERIFIERS := $(foreach k,$(MIGRATE_KINDS),$(k) $(k)_progress) \
+  gx_bank_pipe gx_bank_pipe_progress
 
 .PHONY: all migrate bank_pipe clean check_rumur
 .SECONDARY:
@@ -42,9 +44,15 @@ check_rumur:
 
 # Drop the progress property from the safety runs, because rumur proves it
 # only after a second pass over every state.
+NO_PROGRESS := -e '/^liveness/,/;$$/d'
+
+# Pick the migration kind of a run and drop the cover points of the others
+KIND_PLAIN := -e '/cover "compress/d'
+NO_VALUES := -e 's/^\(  VALUES:\) .*;/\1 1;/'
+
 $(BUILD)/gx_migrate.m: $(MODEL_DIR)/gx_migrate.m
 	@mkdir -p $(BUILD)
-	sed '/^liveness/,/;$$/d' $< > $@
+	sed $(NO_PROGRESS) $(KIND_PLAIN) $< > $@
 
 # Leave the aborts out of the pipeline's safety run to keep it under five
 # minutes. The progress run keeps them.
@@ -55,7 +63,7 @@ $(BUILD)/gx_bank_pipe.m: $(MODEL_DIR)/gx_bank_pipe.m
 # Check progress with the data abstracted away
 $(BUILD)/gx_migrate_progress.m: $(MODEL_DIR)/gx_migrate.m
 	@mkdir -p $(BUILD)
-	sed 's/^\(  VALUES:\) [0-9]*;/\1 1;/' $< > $@
+	sed $(NO_VALUES) $(KIND_PLAIN) $< > $@
 
 # Check progress with the frame numbers abstracted away
 $(BUILD)/gx_bank_pipe_progress.m: $(MODEL_DIR)/gx_bank_pipe.m

@@ -1,17 +1,28 @@
 -- Page migration protocol
 
 -- One host and one remap bank. Frame 0 is near (channel 0), frames 1 and 2
--- are far (channel 1). Every translation-stage operation is one atomic rule.
+-- are far (channel 1), and the compressed runs add frame 3, a compressed frame
+-- on the far channel. Every translation-stage operation is one atomic rule.
 const
-  PAGES: 2;
+  -- Migration kinds the run may start
+  KIND_PLAIN: 0;
+  KIND_COMPRESS: 1;
+  KIND_EXPAND: 2;
+  KIND: KIND_PLAIN;
+
+  PAGES: (KIND = KIND_PLAIN ? 2 : 1);
   LINES: 2;
-  FRAMES: 3;
   NEAR_FRAMES: 1;
+  FAR_FRAMES: (KIND = KIND_PLAIN ? 2 : 1);
+  COMPRESSED_FRAMES: (KIND = KIND_PLAIN ? 0 : 1);
+  FRAMES: NEAR_FRAMES + FAR_FRAMES + COMPRESSED_FRAMES;
   SLOTS: 1;
   TAGS: 2;
   CREDITS: 3;
-  EPOCHS: 4;
-  VALUES: 3;
+  EPOCHS: (KIND = KIND_COMPRESS ? 2 : 4);
+  VALUES: (KIND = KIND_PLAIN ? 3 : 2);
+  RETURN_LIMIT: 2;
+  ATTEMPTS: 2;
 
 type
   page_t: 0..PAGES-1;
@@ -27,6 +38,8 @@ type
   position_t: 0..CREDITS-1;
   count_t: 0..2*TAGS;
   deferred_t: 0..FRAMES;
+  attempt_t: 0..ATTEMPTS-1;
+  return_t: 0..RETURN_LIMIT;
 
   -- Table entry
   entry_t: record
@@ -60,6 +73,7 @@ type
     half: half_t;
     slot: slot_t;
     line: line_t;
+    attempt: attempt_t;
   end;
 
   queue_t: record
@@ -72,6 +86,7 @@ type
   line_state_t: enum { NOT_COPIED, COPYING, COPIED };
   copy_phase_t: enum { COPY_IDLE, TOKEN_BANK, TOKEN_QUEUED, READ_WAIT,
                        READ_OUT, WRITE_OUT };
+  restart_t: enum { RESTART_NONE, RESTART_NO_FIT, RESTART_RETURNS };
 
   slot_rec_t: record
     state: slot_state_t;
@@ -83,6 +98,24 @@ type
     line: array [line_t] of line_state_t;
     phase: array [line_t] of copy_phase_t;
     data: array [line_t] of value_t;
+
+    -- Compressed destination
+    compress: boolean;
+    attempt: attempt_t;
+    ending: boolean;
+    restart: restart_t;
+    returns: return_t;
+    commit_sent: boolean;
+    commit_cancelled: boolean;
+    token_attempt: array [line_t] of attempt_t;
+    return_pending: array [line_t] of boolean;
+
+    -- Compressed source
+    expand: boolean;
+    bound: boolean;
+    bank_token: array [line_t] of boolean;
+    retried: array [line_t] of boolean;
+    lost: array [line_t] of boolean;
   end;
 
   deferred_queue_t: record
@@ -112,6 +145,11 @@ begin
   else
     return 1;
   end;
+end;
+
+function compressed(f: frame_t): boolean;
+begin
+  return f >= NEAR_FRAMES + FAR_FRAMES;
 end;
 
 -- Only one host line carries data. The protocol treats every page and line
@@ -220,6 +258,72 @@ begin
   deferred.count := deferred.count + 1;
 end;
 
+procedure push_token(s: slot_t; l: line_t);
+var
+  e: queue_entry_t;
+begin
+  undefine e;
+  e.token := true;
+  e.slot := s;
+  e.line := l;
+  e.attempt := slot[s].attempt;
+  push(channel(slot[s].source), e);
+end;
+
+-- End a compressing attempt. Its tokens and copies drain before the restart.
+procedure end_attempt(s: slot_t; r: restart_t);
+begin
+  slot[s].ending := true;
+  slot[s].restart := r;
+  slot[s].attempt := (slot[s].attempt + 1) % ATTEMPTS;
+  for l: line_t do
+    if slot[s].phase[l] = READ_WAIT then
+      slot[s].phase[l] := COPY_IDLE;
+    end;
+  end;
+end;
+
+procedure return_line(s: slot_t; l: line_t);
+begin
+  cover "compressing line returned to NOT_COPIED" true;
+  slot[s].line[l] := NOT_COPIED;
+  slot[s].returns := slot[s].returns + 1;
+  if slot[s].returns = RETURN_LIMIT then
+    end_attempt(s, RESTART_RETURNS);
+  end;
+end;
+
+-- Retry a failed copy of a compressed source once, then write a zero line
+procedure copy_failed(s: slot_t; l: line_t);
+begin
+  if !slot[s].retried[l] then
+    cover "compressed source copy retried after an error" true;
+    slot[s].retried[l] := true;
+    slot[s].phase[l] := READ_WAIT;
+  else
+    cover "compressed source line lost" true;
+    slot[s].lost[l] := true;
+    slot[s].data[l] := 0;
+    slot[s].phase[l] := WRITE_OUT;
+  end;
+end;
+
+procedure commit_slot(s: slot_t);
+begin
+  alias entry: table[slot[s].page] do
+    if !entry.migrating | entry.frame != slot[s].source then
+      error "commit for an entry that is not migrating";
+    end;
+    entry.frame := slot[s].destination;
+    entry.migrating := false;
+  end;
+  defer(slot[s].source);
+  slot[s].state := SLOT_DRAIN;
+  if slot[s].held = 0 then
+    release_slot(s);
+  end;
+end;
+
 function write_outstanding(f: frame_t; l: line_t): boolean;
 begin
   return exists t: tag_t do exists k: half_t do
@@ -254,7 +358,8 @@ begin
   return queue[c].count > 0 & !queue[c].entry[0].token;
 end;
 
--- Release a held half once copied, or a source half on abort
+-- Release a held half once copied, or a source half on abort. A held
+-- request of a lost line is answered with an error instead.
 function held_released(t: tag_t; k: half_t): boolean;
 begin
   if !host[t].half[k].held then
@@ -263,7 +368,33 @@ begin
   if slot[host[t].slot].aborted then
     return k = 0;
   end;
+  if slot[host[t].slot].lost[host[t].line] then
+    return false;
+  end;
   return slot[host[t].slot].line[host[t].line] = COPIED;
+end;
+
+-- A compressed frame takes host writes only through a migration out of it
+function writable(p: page_t): boolean;
+begin
+  return !compressed(table[p].frame) |
+    exists s: slot_t do
+      slot[s].state = SLOT_ACTIVE & slot[s].page = p & slot[s].expand &
+      !slot[s].aborted
+    endexists;
+end;
+
+-- The compressed runs hold one page, near for a compressing demotion and
+-- compressed for a compressed source
+function start_frame(p: page_t): frame_t;
+begin
+  if KIND = KIND_PLAIN then
+    return p + NEAR_FRAMES;
+  elsif KIND = KIND_COMPRESS then
+    return 0;
+  else
+    return FRAMES - 1;
+  end;
 end;
 
 -- Initialize the table
@@ -271,7 +402,7 @@ end;
 startstate "table initialized"
 begin
   for p: page_t do
-    table[p].frame := p + NEAR_FRAMES;
+    table[p].frame := start_frame(p);
     table[p].migrating := false;
     for l: line_t do
       shadow[p][l] := 0;
@@ -279,9 +410,9 @@ begin
   end;
 
   for f: frame_t do
-    free[f] := f < NEAR_FRAMES;
+    free[f] := !exists p: page_t do table[p].frame = f endexists;
     for l: line_t do
-      if f < NEAR_FRAMES then
+      if free[f] then
         undefine memory[f][l];
       else
         memory[f][l] := 0;
@@ -317,7 +448,7 @@ end;
 
 ruleset t: tag_t; p: page_t; l: line_t; w: boolean do
   rule "host request translated"
-    !host[t].busy & credits >= (w ? 2 : 1)
+    !host[t].busy & credits >= (w ? 2 : 1) & (!w | writable(p))
   ==>
   var
     hit: boolean;
@@ -340,10 +471,64 @@ ruleset t: tag_t; p: page_t; l: line_t; w: boolean do
     host[t].page := p;
     host[t].line := l;
 
-    -- Send a read to the mapped frame
-    if !w then
+    -- Serve a compressed source's line at the destination once it copies
+    if !w & hit & slot[s].expand & !slot[s].aborted &
+       slot[s].line[l] != NOT_COPIED then
       credits := credits - 1;
       host[t].value := shadow[p][l];
+      held := slot[s].line[l] = COPYING;
+      if held then
+        host[t].slot := s;
+        slot[s].held := slot[s].held + 1;
+      end;
+      slot[s].bound := true;
+      append_half(t, 0, slot[s].destination, held);
+
+    -- Send a read to the mapped frame
+    elsif !w then
+      credits := credits - 1;
+      host[t].value := shadow[p][l];
+      append_half(t, 0, table[p].frame, false);
+
+    -- Hold a write to a compressed source at the destination. A write to a
+    -- line not yet copied starts its copy with its second credit.
+    elsif hit & slot[s].expand then
+      credits := credits - 2;
+      shadow[p][l] := next_value(p, l);
+      host[t].value := shadow[p][l];
+      if slot[s].line[l] = NOT_COPIED then
+        cover "compressed source write starts its line's copy" true;
+        if slot[s].phase[l] != COPY_IDLE then
+          error "write starts a copy already in flight";
+        end;
+        slot[s].line[l] := COPYING;
+        slot[s].phase[l] := TOKEN_QUEUED;
+        push_token(s, l);
+      else
+        credits := credits + 1;
+      end;
+      held := slot[s].line[l] = COPYING;
+      if held then
+        host[t].slot := s;
+        slot[s].held := slot[s].held + 1;
+      end;
+      slot[s].bound := true;
+      append_half(t, 0, slot[s].destination, held);
+
+    -- Send a write to a compressing page to the source only. A copied line
+    -- returns to NOT_COPIED, and a copying one when its copy ends.
+    elsif hit & slot[s].compress then
+      credits := credits - 1;
+      shadow[p][l] := next_value(p, l);
+      host[t].value := shadow[p][l];
+      if !slot[s].aborted & !slot[s].ending then
+        if slot[s].line[l] = COPIED then
+          return_line(s, l);
+        elsif slot[s].line[l] = COPYING then
+          cover "compressing write to a copying line" true;
+          slot[s].return_pending[l] := true;
+        end;
+      end;
       append_half(t, 0, table[p].frame, false);
 
     -- Split a write while its line copies or is copied
@@ -371,7 +556,8 @@ end;
 
 ruleset s: slot_t; p: page_t; f: frame_t do
   rule "migration requested"
-    slot[s].state = SLOT_FREE & free[f]
+    slot[s].state = SLOT_FREE & free[f] &
+    compressed(f) = (KIND = KIND_COMPRESS)
   ==>
   begin
     free[f] := false;
@@ -387,8 +573,13 @@ ruleset s: slot_t do
   ==>
   begin
     alias entry: table[slot[s].page] do
-      -- Refuse a page already in the tier or migrating
-      if channel(entry.frame) = channel(slot[s].destination) | entry.migrating then
+      -- Refuse a page already in the tier or migrating. An expansion stays
+      -- on the far channel.
+      if entry.migrating |
+         (compressed(entry.frame) ? compressed(slot[s].destination)
+                                  : channel(entry.frame) =
+                                    channel(slot[s].destination)) |
+         (KIND = KIND_EXPAND & !compressed(entry.frame)) then
         free[slot[s].destination] := true;
         release_slot(s);
       else
@@ -401,6 +592,23 @@ ruleset s: slot_t do
           slot[s].line[l] := NOT_COPIED;
           slot[s].phase[l] := COPY_IDLE;
         end;
+
+        slot[s].compress := compressed(slot[s].destination);
+        slot[s].attempt := 0;
+        slot[s].ending := false;
+        slot[s].restart := RESTART_NONE;
+        slot[s].returns := 0;
+        slot[s].commit_sent := false;
+        slot[s].commit_cancelled := false;
+        slot[s].expand := compressed(slot[s].source);
+        slot[s].bound := false;
+        for l: line_t do
+          slot[s].token_attempt[l] := 0;
+          slot[s].return_pending[l] := false;
+          slot[s].bank_token[l] := false;
+          slot[s].retried[l] := false;
+          slot[s].lost[l] := false;
+        end;
       end;
     end;
   end;
@@ -410,33 +618,70 @@ end;
 
 ruleset s: slot_t; l: line_t do
   rule "copy token sent"
-    slot[s].state = SLOT_ACTIVE & !slot[s].aborted &
+    slot[s].state = SLOT_ACTIVE & !slot[s].aborted & !slot[s].ending &
+    !slot[s].expand &
     slot[s].line[l] = NOT_COPIED & slot[s].phase[l] = COPY_IDLE &
     credits > 0
   ==>
   begin
     credits := credits - 1;
     slot[s].phase[l] := TOKEN_BANK;
+    slot[s].token_attempt[l] := slot[s].attempt;
   end;
 
-  -- A token that reaches translation after an abort is dropped there
+  -- A token that reaches translation after an abort, or after its attempt
+  -- ended, is dropped there
   rule "copy token translated"
     slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = TOKEN_BANK
   ==>
   var
-    e: queue_entry_t;
+    a: attempt_t;
   begin
+    a := slot[s].token_attempt[l];
+    slot[s].token_attempt[l] := 0;
     if slot[s].aborted then
+      credits := credits + 1;
+      slot[s].phase[l] := COPY_IDLE;
+    elsif a != slot[s].attempt then
+      cover "compressing token of an old attempt dropped at translation" true;
       credits := credits + 1;
       slot[s].phase[l] := COPY_IDLE;
     else
       slot[s].line[l] := COPYING;
       slot[s].phase[l] := TOKEN_QUEUED;
-      undefine e;
-      e.token := true;
-      e.slot := s;
-      e.line := l;
-      push(channel(slot[s].source), e);
+      push_token(s, l);
+    end;
+  end;
+
+  -- Tokens of a compressed source. The phase tracks the copy, which a
+  -- write may start while the engine's token is still in the bank.
+  rule "compressed source token sent"
+    slot[s].state = SLOT_ACTIVE & !slot[s].aborted & slot[s].expand &
+    slot[s].line[l] = NOT_COPIED & !slot[s].bank_token[l] & credits > 0
+  ==>
+  begin
+    credits := credits - 1;
+    slot[s].bank_token[l] := true;
+  end;
+
+  -- Drop a token unless its line is NOT_COPIED, and report it done
+  rule "compressed source token translated"
+    slot[s].state = SLOT_ACTIVE & slot[s].bank_token[l]
+  ==>
+  begin
+    slot[s].bank_token[l] := false;
+    if slot[s].aborted then
+      credits := credits + 1;
+    elsif slot[s].line[l] != NOT_COPIED then
+      cover "compressed source token dropped, its line not NOT_COPIED" true;
+      credits := credits + 1;
+    else
+      if slot[s].phase[l] != COPY_IDLE then
+        error "token starts a copy already in flight";
+      end;
+      slot[s].line[l] := COPYING;
+      slot[s].phase[l] := TOKEN_QUEUED;
+      push_token(s, l);
     end;
   end;
 end;
@@ -450,9 +695,11 @@ ruleset c: channel_t do
   var
     s: slot_t;
     l: line_t;
+    a: attempt_t;
   begin
     s := queue[c].entry[0].slot;
     l := queue[c].entry[0].line;
+    a := queue[c].entry[0].attempt;
     pop(c);
     if slot[s].state = SLOT_FREE | slot[s].state = SLOT_INSTALL then
       error "copy token for a slot that is not migrating";
@@ -460,6 +707,12 @@ ruleset c: channel_t do
       if slot[s].state = SLOT_ACTIVE then
         slot[s].phase[l] := COPY_IDLE;
       end;
+    elsif slot[s].state = SLOT_ACTIVE & a != slot[s].attempt then
+      cover "compressing token of an old attempt dropped at its head" true;
+      if slot[s].phase[l] != TOKEN_QUEUED then
+        error "old token the slot does not expect";
+      end;
+      slot[s].phase[l] := COPY_IDLE;
     elsif slot[s].state != SLOT_ACTIVE | slot[s].phase[l] != TOKEN_QUEUED then
       error "copy token the slot does not expect";
     else
@@ -490,6 +743,27 @@ ruleset c: channel_t do
     host[t].half[k].status := HALF_OUTSTANDING;
   end;
 
+  rule "held request of a lost line answered with an error"
+    head_is_host(c) &
+    host[head_tag(c)].half[head_half(c)].held &
+    !slot[host[head_tag(c)].slot].aborted &
+    slot[host[head_tag(c)].slot].lost[host[head_tag(c)].line] &
+    slot[host[head_tag(c)].slot].line[host[head_tag(c)].line] = COPIED
+  ==>
+  var
+    t: tag_t;
+    k: half_t;
+  begin
+    cover "compressed source held request of a lost line answered with an error" true;
+    t := head_tag(c);
+    k := head_half(c);
+    pop(c);
+    resolve_held(host[t].slot);
+    host[t].half[k].held := false;
+    forget_slot(t);
+    finish_half(t, k);
+  end;
+
   rule "held destination half dropped"
     head_is_host(c) & head_half(c) = 1 &
     host[head_tag(c)].half[1].held & slot[host[head_tag(c)].slot].aborted
@@ -517,11 +791,13 @@ ruleset s: slot_t; l: line_t do
     slot[s].phase[l] := READ_OUT;
   end;
 
+  -- Discard the data of an aborted slot or an ended attempt. For a
+  -- compressed destination this is the case where the line fits.
   rule "copy read data returned"
     slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = READ_OUT
   ==>
   begin
-    if slot[s].aborted then
+    if slot[s].aborted | slot[s].ending then
       slot[s].phase[l] := COPY_IDLE;
     else
       if isundefined(memory[slot[s].source][l]) then
@@ -532,12 +808,35 @@ ruleset s: slot_t; l: line_t do
     end;
   end;
 
-  rule "copy read error"
-    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = READ_OUT
+  rule "line does not fit"
+    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = READ_OUT &
+    slot[s].compress & !slot[s].aborted & !slot[s].ending
   ==>
   begin
+    slot[s].phase[l] := COPY_IDLE;
+    end_attempt(s, RESTART_NO_FIT);
+  end;
+
+  -- A compressed source aborts only while no request has reached its
+  -- destination. An error of an ended attempt is discarded with its data.
+  rule "copy read error"
+    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = READ_OUT &
+    !slot[s].ending & !(slot[s].expand & slot[s].bound & !slot[s].aborted)
+  ==>
+  begin
+    if slot[s].expand & !slot[s].aborted then
+      cover "compressed source aborts before any request reached its destination on a read error" true;
+    end;
     abort_slot(s);
     slot[s].phase[l] := COPY_IDLE;
+  end;
+
+  rule "compressed source copy read error"
+    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = READ_OUT &
+    slot[s].expand & slot[s].bound & !slot[s].aborted
+  ==>
+  begin
+    copy_failed(s, l);
   end;
 
   rule "copy write response"
@@ -547,52 +846,139 @@ ruleset s: slot_t; l: line_t do
     memory[slot[s].destination][l] := slot[s].data[l];
     undefine slot[s].data[l];
     slot[s].phase[l] := COPY_IDLE;
-    if !slot[s].aborted then
+    if !slot[s].aborted & !slot[s].ending then
       if slot[s].line[l] != COPYING then
         error "copy done for a line that is not copying";
       end;
-      slot[s].line[l] := COPIED;
+      if slot[s].return_pending[l] then
+        slot[s].return_pending[l] := false;
+        return_line(s, l);
+      else
+        slot[s].line[l] := COPIED;
+      end;
+
+      -- The zero line replaces the lost line and every write held for it
+      if slot[s].lost[l] then
+        shadow[slot[s].page][l] := 0;
+      end;
     end;
   end;
 
   -- Leave the failed line unknown
   rule "copy write error"
-    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = WRITE_OUT
+    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = WRITE_OUT &
+    !slot[s].lost[l] & !(slot[s].expand & slot[s].bound & !slot[s].aborted)
   ==>
   begin
     undefine memory[slot[s].destination][l];
     undefine slot[s].data[l];
     slot[s].phase[l] := COPY_IDLE;
-    abort_slot(s);
+    if !slot[s].ending then
+      if slot[s].expand & !slot[s].aborted then
+        cover "compressed source aborts before any request reached its destination on a write error" true;
+      end;
+      abort_slot(s);
+    end;
+  end;
+
+  rule "compressed source copy write error"
+    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = WRITE_OUT &
+    !slot[s].lost[l] & slot[s].expand & slot[s].bound & !slot[s].aborted
+  ==>
+  begin
+    undefine memory[slot[s].destination][l];
+    undefine slot[s].data[l];
+    copy_failed(s, l);
+  end;
+end;
+
+-- Restart an ended attempt as a plain demotion into a far frame
+
+ruleset s: slot_t; f: frame_t do
+  rule "slot restarted"
+    slot[s].state = SLOT_ACTIVE & slot[s].ending & !slot[s].aborted &
+    !slot[s].commit_sent & free[f] & channel(f) = 1 & !compressed(f) &
+    forall l: line_t do
+      slot[s].phase[l] = COPY_IDLE | slot[s].phase[l] = TOKEN_BANK
+    endforall
+  ==>
+  begin
+    if slot[s].restart = RESTART_NO_FIT then
+      cover "compressing slot restarts after a line that does not fit" true;
+    else
+      cover "compressing slot restarts after the return limit" true;
+    end;
+    defer(slot[s].destination);
+    free[f] := false;
+    slot[s].destination := f;
+    slot[s].compress := false;
+    slot[s].ending := false;
+    slot[s].restart := RESTART_NONE;
+    slot[s].returns := 0;
+    slot[s].commit_cancelled := false;
+    for l: line_t do
+      slot[s].line[l] := NOT_COPIED;
+      slot[s].return_pending[l] := false;
+    end;
   end;
 end;
 
 -- Commit or abort
 
 ruleset s: slot_t do
+  -- The engine's ops reach translation in order, so a commit passes every
+  -- token sent before it
   rule "commit op translated"
-    slot[s].state = SLOT_ACTIVE & !slot[s].aborted &
+    slot[s].state = SLOT_ACTIVE & !slot[s].aborted & !slot[s].compress &
+    forall l: line_t do
+      slot[s].line[l] = COPIED & !slot[s].bank_token[l]
+    endforall
+  ==>
+  begin
+    if exists l: line_t do slot[s].lost[l] endexists then
+      cover "compressed source commits with a lost line" true;
+    end;
+    commit_slot(s);
+  end;
+
+  -- A compressing commit is checked again when it applies, because a write
+  -- may return a line while the op is in the bank
+  rule "compressing commit op sent"
+    slot[s].state = SLOT_ACTIVE & slot[s].compress & !slot[s].aborted &
+    !slot[s].ending & !slot[s].commit_sent &
     forall l: line_t do slot[s].line[l] = COPIED endforall
   ==>
   begin
-    alias entry: table[slot[s].page] do
-      if !entry.migrating | entry.frame != slot[s].source then
-        error "commit for an entry that is not migrating";
-      end;
-      entry.frame := slot[s].destination;
-      entry.migrating := false;
+    if slot[s].commit_cancelled then
+      cover "compressing commit sent again after a cancel" true;
     end;
-    defer(slot[s].source);
-    slot[s].state := SLOT_DRAIN;
-    if slot[s].held = 0 then
-      release_slot(s);
+    slot[s].commit_sent := true;
+  end;
+
+  rule "compressing commit op translated"
+    slot[s].state = SLOT_ACTIVE & slot[s].commit_sent
+  ==>
+  begin
+    slot[s].commit_sent := false;
+    if forall l: line_t do
+         slot[s].line[l] = COPIED & !slot[s].return_pending[l]
+       endforall then
+      if slot[s].aborted | slot[s].ending | !slot[s].compress then
+        error "commit applies to an ended attempt";
+      end;
+      commit_slot(s);
+    else
+      cover "compressing commit cancelled" true;
+      slot[s].commit_cancelled := true;
     end;
   end;
 
   -- Wait for issued copies and for every token still in a sub-queue
   rule "abort op translated"
-    slot[s].state = SLOT_ACTIVE & slot[s].aborted &
-    forall l: line_t do slot[s].phase[l] = COPY_IDLE endforall
+    slot[s].state = SLOT_ACTIVE & slot[s].aborted & !slot[s].commit_sent &
+    forall l: line_t do
+      slot[s].phase[l] = COPY_IDLE & !slot[s].bank_token[l]
+    endforall
   ==>
   begin
     table[slot[s].page].migrating := false;
@@ -759,13 +1145,53 @@ invariant "lookup table matches migrating bits"
 
 -- Check data
 
+-- A copied line of a compressed source lives at the destination
+function home(p: page_t; l: line_t): frame_t;
+begin
+  for s: slot_t do
+    if slot[s].state = SLOT_ACTIVE & slot[s].page = p & slot[s].expand &
+       !slot[s].aborted & slot[s].line[l] = COPIED then
+      return slot[s].destination;
+    end;
+  end;
+  return table[p].frame;
+end;
+
 invariant "memory holds the last write of every idle line"
   forall p: page_t do forall l: line_t do
     (exists t: tag_t do
        host[t].busy & host[t].write & host[t].page = p & host[t].line = l
      endexists) |
-    (!isundefined(memory[table[p].frame][l]) &
-     memory[table[p].frame][l] = shadow[p][l])
+    (!isundefined(memory[home(p, l)][l]) &
+     memory[home(p, l)][l] = shadow[p][l])
+  endforall endforall;
+
+invariant "no host write to a compressed frame"
+  forall t: tag_t do forall k: half_t do
+    host[t].half[k].status = HALF_NONE | !host[t].write |
+    !compressed(host[t].half[k].frame)
+  endforall endforall;
+
+-- Check copies
+
+invariant "no request waits on a line that will not be copied"
+  forall s: slot_t do forall l: line_t do
+    slot[s].state != SLOT_ACTIVE | slot[s].aborted | slot[s].ending |
+    slot[s].line[l] != COPYING |
+    slot[s].phase[l] = TOKEN_QUEUED | slot[s].phase[l] = READ_WAIT |
+    slot[s].phase[l] = READ_OUT | slot[s].phase[l] = WRITE_OUT
+  endforall endforall;
+
+invariant "a compressed source aborts only with no request at its destination"
+  forall s: slot_t do
+    slot[s].state != SLOT_ACTIVE | !slot[s].expand | !slot[s].aborted |
+    !slot[s].bound
+  endforall;
+
+invariant "a line return is pending only while the line copies"
+  forall s: slot_t do forall l: line_t do
+    slot[s].state != SLOT_ACTIVE | slot[s].ending | !slot[s].return_pending[l] |
+    slot[s].line[l] = COPYING
   endforall endforall;
 
 -- Check order
@@ -790,6 +1216,9 @@ begin
   for s: slot_t do
     for l: line_t do
       if slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = TOKEN_BANK then
+        n := n + 1;
+      end;
+      if slot[s].state = SLOT_ACTIVE & slot[s].bank_token[l] then
         n := n + 1;
       end;
     end;
@@ -836,26 +1265,8 @@ invariant "every half in flight is counted in its epoch"
 
 -- Cover the colliding cases
 
-cover "write split and held while its line copies"
-  exists t: tag_t do host[t].half[1].status = HALF_QUEUED & host[t].half[1].held endexists;
-
-cover "copy read waits for an earlier host write"
-  exists s: slot_t do exists l: line_t do
-    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = READ_WAIT &
-    write_outstanding(slot[s].source, l)
-  endexists endexists;
-
-cover "held destination half queued in an aborted slot"
-  exists t: tag_t do
-    host[t].half[1].status = HALF_QUEUED & host[t].half[1].held &
-    slot[host[t].slot].aborted
-  endexists;
-
 cover "committed slot drains held halves"
   exists s: slot_t do slot[s].state = SLOT_DRAIN & !slot[s].aborted endexists;
-
-cover "aborted slot drains held halves"
-  exists s: slot_t do slot[s].state = SLOT_DRAIN & slot[s].aborted endexists;
 
 cover "copy token queued behind an abort"
   exists s: slot_t do exists l: line_t do
@@ -877,6 +1288,28 @@ cover "oldest epoch has a request in flight"
 
 cover "deferred frame waits for an older epoch"
   deferred.count > 0 & deferred.age[0] > 0 & inflight[deferred.age[0]] > 0;
+
+-- Cover plain migrations
+
+cover "write split and held while its line copies"
+  exists t: tag_t do host[t].half[1].status = HALF_QUEUED & host[t].half[1].held endexists;
+
+cover "copy read waits for an earlier host write"
+  exists s: slot_t do exists l: line_t do
+    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = READ_WAIT &
+    write_outstanding(slot[s].source, l)
+  endexists endexists;
+
+cover "held destination half queued in an aborted slot"
+  exists t: tag_t do
+    host[t].half[1].status = HALF_QUEUED & host[t].half[1].held &
+    slot[host[t].slot].aborted
+  endexists;
+
+cover "aborted slot drains held halves"
+  exists s: slot_t do slot[s].state = SLOT_DRAIN & slot[s].aborted endexists;
+
+-- Cover end
 
 -- Check progress
 
