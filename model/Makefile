@@ -7,11 +7,11 @@ RUMUR ?= rumur
 CC := cc
 CFLAGS := -O2 -mcx16 -pthread
 
-MIGRATE_KINDS := gx_migrate
+MIGRATE_KINDS := gx_migrate gx_migrate_compress
 VERIFIERS := $(foreach k,$(MIGRATE_KINDS),$(k) $(k)_progress) \
   gx_bank_pipe gx_bank_pipe_progress
 
-.PHONY: all migrate bank_pipe clean check_rumur
+.PHONY: all migrate migrate_compress bank_pipe clean check_rumur
 .SECONDARY:
 
 # Run a verifier and keep its log. It exits non-zero on any error, failed
@@ -29,11 +29,15 @@ else \
 fi
 endef
 
-all: migrate bank_pipe
+all: migrate migrate_compress bank_pipe
 
 migrate: $(BUILD)/gx_migrate.verifier $(BUILD)/gx_migrate_progress.verifier
 	$(call run_verifier,gx_migrate)
 	$(call run_verifier,gx_migrate_progress)
+
+migrate_compress: $(BUILD)/gx_migrate_compress.verifier $(BUILD)/gx_migrate_compress_progress.verifier
+	$(call run_verifier,gx_migrate_compress)
+	$(call run_verifier,gx_migrate_compress_progress)
 
 bank_pipe: $(BUILD)/gx_bank_pipe.verifier $(BUILD)/gx_bank_pipe_progress.verifier
 	$(call run_verifier,gx_bank_pipe)
@@ -48,11 +52,17 @@ NO_PROGRESS := -e '/^liveness/,/;$$/d'
 
 # Pick the migration kind of a run and drop the cover points of the others
 KIND_PLAIN := -e '/cover "compress/d'
+KIND_COMPRESS := -e 's/^\(  KIND:\) KIND_PLAIN;/\1 KIND_COMPRESS;/' \
+  -e '/cover "compressed source /d'
 NO_VALUES := -e 's/^\(  VALUES:\) .*;/\1 1;/'
 
 $(BUILD)/gx_migrate.m: $(MODEL_DIR)/gx_migrate.m
 	@mkdir -p $(BUILD)
 	sed $(NO_PROGRESS) $(KIND_PLAIN) $< > $@
+
+$(BUILD)/gx_migrate_compress.m: $(MODEL_DIR)/gx_migrate.m
+	@mkdir -p $(BUILD)
+	sed $(NO_PROGRESS) $(KIND_COMPRESS) $< > $@
 
 # Leave the aborts out of the pipeline's safety run to keep it under five
 # minutes. The progress run keeps them.
@@ -64,6 +74,10 @@ $(BUILD)/gx_bank_pipe.m: $(MODEL_DIR)/gx_bank_pipe.m
 $(BUILD)/gx_migrate_progress.m: $(MODEL_DIR)/gx_migrate.m
 	@mkdir -p $(BUILD)
 	sed $(NO_VALUES) $(KIND_PLAIN) $< > $@
+
+$(BUILD)/gx_migrate_compress_progress.m: $(MODEL_DIR)/gx_migrate.m
+	@mkdir -p $(BUILD)
+	sed $(NO_VALUES) $(KIND_COMPRESS) $< > $@
 
 # Check progress with the frame numbers abstracted away
 $(BUILD)/gx_bank_pipe_progress.m: $(MODEL_DIR)/gx_bank_pipe.m
