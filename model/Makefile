@@ -7,11 +7,11 @@ RUMUR ?= rumur
 CC := cc
 CFLAGS := -O2 -mcx16 -pthread
 
-MIGRATE_KINDS := gx_migrate gx_migrate_compress
+MIGRATE_KINDS := gx_migrate gx_migrate_compress gx_migrate_expand
 VERIFIERS := $(foreach k,$(MIGRATE_KINDS),$(k) $(k)_progress) \
   gx_bank_pipe gx_bank_pipe_progress
 
-.PHONY: all migrate migrate_compress bank_pipe clean check_rumur
+.PHONY: all migrate migrate_compress migrate_expand bank_pipe clean check_rumur
 .SECONDARY:
 
 # Run a verifier and keep its log. It exits non-zero on any error, failed
@@ -29,7 +29,7 @@ else \
 fi
 endef
 
-all: migrate migrate_compress bank_pipe
+all: migrate migrate_compress migrate_expand bank_pipe
 
 migrate: $(BUILD)/gx_migrate.verifier $(BUILD)/gx_migrate_progress.verifier
 	$(call run_verifier,gx_migrate)
@@ -38,6 +38,10 @@ migrate: $(BUILD)/gx_migrate.verifier $(BUILD)/gx_migrate_progress.verifier
 migrate_compress: $(BUILD)/gx_migrate_compress.verifier $(BUILD)/gx_migrate_compress_progress.verifier
 	$(call run_verifier,gx_migrate_compress)
 	$(call run_verifier,gx_migrate_compress_progress)
+
+migrate_expand: $(BUILD)/gx_migrate_expand.verifier $(BUILD)/gx_migrate_expand_progress.verifier
+	$(call run_verifier,gx_migrate_expand)
+	$(call run_verifier,gx_migrate_expand_progress)
 
 bank_pipe: $(BUILD)/gx_bank_pipe.verifier $(BUILD)/gx_bank_pipe_progress.verifier
 	$(call run_verifier,gx_bank_pipe)
@@ -54,6 +58,8 @@ NO_PROGRESS := -e '/^liveness/,/;$$/d'
 KIND_PLAIN := -e '/cover "compress/d'
 KIND_COMPRESS := -e 's/^\(  KIND:\) KIND_PLAIN;/\1 KIND_COMPRESS;/' \
   -e '/cover "compressed source /d'
+KIND_EXPAND := -e 's/^\(  KIND:\) KIND_PLAIN;/\1 KIND_EXPAND;/' \
+  -e '/cover "compressing /d' -e '/^-- Cover plain migrations$$/,/^-- Cover end$$/d'
 NO_VALUES := -e 's/^\(  VALUES:\) .*;/\1 1;/'
 
 $(BUILD)/gx_migrate.m: $(MODEL_DIR)/gx_migrate.m
@@ -63,6 +69,10 @@ $(BUILD)/gx_migrate.m: $(MODEL_DIR)/gx_migrate.m
 $(BUILD)/gx_migrate_compress.m: $(MODEL_DIR)/gx_migrate.m
 	@mkdir -p $(BUILD)
 	sed $(NO_PROGRESS) $(KIND_COMPRESS) $< > $@
+
+$(BUILD)/gx_migrate_expand.m: $(MODEL_DIR)/gx_migrate.m
+	@mkdir -p $(BUILD)
+	sed $(NO_PROGRESS) $(KIND_EXPAND) $< > $@
 
 # Leave the aborts out of the pipeline's safety run to keep it under five
 # minutes. The progress run keeps them.
@@ -78,6 +88,10 @@ $(BUILD)/gx_migrate_progress.m: $(MODEL_DIR)/gx_migrate.m
 $(BUILD)/gx_migrate_compress_progress.m: $(MODEL_DIR)/gx_migrate.m
 	@mkdir -p $(BUILD)
 	sed $(NO_VALUES) $(KIND_COMPRESS) $< > $@
+
+$(BUILD)/gx_migrate_expand_progress.m: $(MODEL_DIR)/gx_migrate.m
+	@mkdir -p $(BUILD)
+	sed $(NO_VALUES) $(KIND_EXPAND) $< > $@
 
 # Check progress with the frame numbers abstracted away
 $(BUILD)/gx_bank_pipe_progress.m: $(MODEL_DIR)/gx_bank_pipe.m
