@@ -39,6 +39,14 @@ data corruption or hang.
        the cycles left after the aggressor's grants within its rate (its
        lookup and its fill with the request, two per miss). The test stays in
        ``dv/tests.list`` marked as a known issue.
+   * - Compressed far pages
+     - Feature not yet built
+     - Inline compression of demoted far pages, the first item of the later
+       work, is not in the RTL. Its migration, write-hold, commit and
+       reclamation rules are model-checked ahead of the RTL (``make model``,
+       the compressed runs of the migration model), and the guide *Protocol
+       models* lists the decisions those runs fixed. The interface
+       specification, the registers and the RTL do not have the feature yet.
    * - Zipf target at full size
      - Missed target
      - At full size, measured before the copies were moved onto pool
