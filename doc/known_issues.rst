@@ -254,6 +254,17 @@ data corruption or hang.
        the check allows. From the first to the last copy read the run makes
        768 reads in 6,137 cycles on each far channel, within the share. The
        test stays in ``dv/tests.list`` marked as a known issue.
+   * - Request of a migration that finds every slot held
+     - Weakness found by reading, not simulated
+     - A migration keeps its slot after it has reported its end, until the
+       host writes held for it have completed. The policy engine counts a
+       migration as ended when it reports, so it can request a 16th migration
+       while the engine still holds all 16 slots, one of them draining. The
+       engine refuses that request, and a command behind it completes
+       ``FAILED``. A request of a host at its own slot limit waits for the
+       drain instead (*Migration* in the interface specification), but a
+       request that finds no slot free at all is still refused, as the unit
+       testbench of the engine requires. No test reaches this case.
    * - Policy actions on a page that changed in flight
      - Weakness by design, not simulated
      - Once a swap demotion has been sent, the host's kept page can still

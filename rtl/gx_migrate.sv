@@ -199,7 +199,7 @@ module gx_migrate
   end
 
   // Register the request
-  assign mreq_ready = ready_enable && (!request_valid || !report_any);
+  assign mreq_ready = ready_enable && !request_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,12 +225,16 @@ module gx_migrate
     end
     slot_limit = regs.host[request.host].slot_limit;
     host_full = slot_limit != '0 && 32'(owned_count) >= 32'(slot_limit);
-    refuse = fatal || page_match != '0 || slot_free == '0 || host_full;
+    refuse = fatal || page_match != '0 || slot_free == '0;
   end
 
   // Refusals wait for the done port, slot reports go first
+  // A host at its slot limit waits for one of its slots to drain instead of
+  // being refused. Its last migration has already reported, so software and
+  // the policy engine count it as ended, and a refusal would fail a command
+  // that the host's own count allows.
   assign report_any = report != '0;
-  assign request_fire = request_valid && (!refuse || !report_any);
+  assign request_fire = request_valid && (refuse ? !report_any : !host_full);
   assign allocate = request_fire && !refuse;
   assign allocate_pick = slot_free & (~slot_free + SLOTS'(1));
 
@@ -633,6 +637,14 @@ module gx_migrate
 
   a_one_done_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(report_arb_valid && request_fire && refuse));
+
+  // A request of a host at its limit waits, and nothing else takes its place
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    request_valid && !request_fire |=> request_valid && $stable(request));
+
+  c_request_waits_for_host :
+  cover property (@(posedge clk) disable iff (!rst_n) request_valid && !refuse && host_full);
 
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !mreq_ready && mop_valid == '0 && creq_valid == '0);

@@ -1393,8 +1393,9 @@ module tb_migrate_bench
     frame_enable = '{1'b0, 1'b0};
     base = count_refused;
     for (int page = 0; page < 3 * HOSTS; page++) request(page, 1 - tier_of(page));
-    wait_cycles(3 * HOSTS + 10);
-    check(count_refused == base + HOSTS, $sformatf(
+    wait_cycles(6 * HOSTS + 10);
+    // A host at its limit waits, and a request that finds no free slot is refused
+    check(count_refused == base + ((2 * HOSTS >= SLOTS) ? 3 * HOSTS - SLOTS : 0), $sformatf(
           "limit 2 refused %0d of %0d requests", count_refused - base, 3 * HOSTS));
     frame_enable = '{1'b1, 1'b1};
     wait_idle("slot limit");
@@ -1554,12 +1555,16 @@ module tb_migrate_bench
       if (record[slot].valid && record[slot].page == index) base = record[slot].held_pending;
     end
     check(base > 0, "held drain: no held half left when the migration committed");
+    // The host's next request waits for the draining slot, and the install
+    // check counts that slot until it drains
     base = count_refused;
     request(index + HOSTS, 1 - tier_of(index + HOSTS));
     wait_cycles(20);
-    check(count_refused == base + 1, "slot reused while held halves remained");
+    check(count_refused == base && live[index + HOSTS].valid,
+          "request of a host whose slot still drains was refused");
     held_freeze = 1'b0;
     wait_idle("held drain");
+    check(!live[index + HOSTS].valid, "waiting request of a drained host never ran");
     base = count_committed;
     request(index + HOSTS, 1 - tier_of(index + HOSTS));
     wait_idle("held drain reuse");
