@@ -244,6 +244,47 @@ inferred as memories. They were found by the register names of the netlist.
        one cycle, and the head of each list is picked every cycle over all
        of its counts.
 
+After the changes of this version
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` ran again on the RTL of this version, with sub-queues of 14
+entries, copy buffer parts of 64 and 128 lines and the migration engine's age
+order, and met the clock with 33 ps to spare by the estimate. The latest path
+still runs from the count of a host's ingress queue to the page stage of its
+decoder (32.8 ps), and the APB read path follows at 171.8 ps. The table gives
+the units whose size moved by more than 5,000 cells, and every other unit
+moved by less.
+
+.. list-table:: Large build after the changes of this version (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Area um2
+     - Change in cells
+   * - Whole block
+     - 2,930,513
+     - 654,495
+     - 717,886
+     - +181,330
+   * - Channels
+     - 1,147,585
+     - 227,809
+     - 169,629
+     - +196,209, of which the translated sub-queues hold 502,163 cells and
+       133,440 registers
+   * - Remap banks with their walkers
+     - 1,003,620
+     - 256,818
+     - 336,810
+     - -30,010
+   * - Migration
+     - 43,486
+     - 11,778
+     - 17,882
+     - +7,232
+
 Layout
 ------
 

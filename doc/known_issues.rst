@@ -82,9 +82,11 @@ data corruption or hang.
        known.
    * - Clock of the large build
      - Limitation
-     - ``make synth`` meets the 2.5 ns clock at the slow corner with 86 ps to
-       spare by the synthesis estimate of the layout, on the RTL of release
-       1.0. The estimate report lists up to four latest paths of each kind,
+     - ``make synth`` meets the 2.5 ns clock at the slow corner with 33 ps to
+       spare by the synthesis estimate of the layout on the RTL of this
+       version, whose latest path runs from the count of host 1's ingress
+       queue to the page stage of its decoder, and with 86 ps on the RTL of
+       release 1.0. The estimate report lists up to four latest paths of each kind,
        and the five with the least slack are these: from the read index of
        host 5's ingress queue to the page stage of its decoder (85.7 ps),
        from the count of the ingress queue to the page stage of the decoder
@@ -106,8 +108,11 @@ data corruption or hang.
        ``make synth``.
    * - Size of the large build
      - Observation
-     - 2.75 million cells, 0.60 million registers and 689,000 um2, of which
-       317,000 um2 are 904 macros, by ``make synth`` on the RTL of release
+     - 2.93 million cells, 0.65 million registers and 718,000 um2, of which
+       317,000 um2 are 904 macros, by ``make synth`` on the RTL of this
+       version, and 2.75 million cells on the RTL of release 1.0. The
+       translated sub-queues of 14 entries hold 502,163 cells and 133,440
+       registers in flops. The figures that follow are those of release
        1.0. The remap banks with their walkers make 37.6% of the cells, the
        channels 34.6% and the hot tracker 9.3%. The eight host egresses make
        6.4% of the cells and 6.8% of the area outside the macros. The rough
