@@ -463,8 +463,9 @@ Pages move between the tiers in 4 KiB units. Up to 16 migrations run at once,
 at most ``HOST_SLOT_LIMIT`` of them for one host. A migration keeps its slot
 until the host writes held for its copy have completed, which can be shortly
 after the command that started it has completed. A command of a host whose
-slots are all kept this way waits until one is released, and is not failed for
-the slot limit. Software starts a migration with
+running migrations are fewer than its limit waits for such a slot to be
+released, and is not failed for the slot limit. A command of a host whose
+running migrations already reach its limit completes ``FAILED``. Software starts a migration with
 the ``PIN`` command (to the other tier) or the ``DEMOTE`` command, which the
 policy engine turns into a migration request.
 

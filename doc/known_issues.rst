@@ -269,7 +269,10 @@ data corruption or hang.
        ``FAILED``. A request of a host at its own slot limit waits for the
        drain instead (*Migration* in the interface specification), but a
        request that finds no slot free at all is still refused, as the unit
-       testbench of the engine requires. No test reaches this case.
+       testbench of the engine requires. No test reaches this case. A
+       request of a host whose running migrations reach its limit is refused
+       too, because a wait for a whole copy in the one request register would
+       hold back every other host's migrations.
    * - Policy actions on a page that changed in flight
      - Weakness by design, not simulated
      - Once a swap demotion has been sent, the host's kept page can still

@@ -109,7 +109,9 @@ module gx_migrate
   logic [SLOTS-1:0] host_owned;
   logic [OWNED_W-1:0] owned_count;
   logic [4:0] slot_limit;
+  logic [OWNED_W-1:0] running_count;
   logic host_full;
+  logic host_running_full;
   logic refuse;
   logic request_fire;
   logic allocate;
@@ -220,19 +222,22 @@ module gx_migrate
       host_owned[slot] = !slot_free[slot] && host[slot] == request.host;
     end
     owned_count = '0;
+    running_count = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       owned_count += OWNED_W'(host_owned[slot]);
+      running_count += OWNED_W'(host_owned[slot] && slot_busy[slot]);
     end
     slot_limit = regs.host[request.host].slot_limit;
     host_full = slot_limit != '0 && 32'(owned_count) >= 32'(slot_limit);
-    refuse = fatal || page_match != '0 || slot_free == '0;
+    host_running_full = slot_limit != '0 && 32'(running_count) >= 32'(slot_limit);
+    refuse = fatal || page_match != '0 || slot_free == '0 || host_running_full;
   end
 
   // Refusals wait for the done port, slot reports go first
-  // A host at its slot limit waits for one of its slots to drain instead of
-  // being refused. Its last migration has already reported, so software and
-  // the policy engine count it as ended, and a refusal would fail a command
-  // that the host's own count allows.
+  // A host whose slots reach its limit only because some of them still drain
+  // waits for one to drain instead of being refused. Those migrations have
+  // already reported, so software and the policy engine count them as ended,
+  // and a refusal would fail a command that the host's own count allows.
   assign report_any = report != '0;
   assign request_fire = request_valid && (refuse ? !report_any : !host_full);
   assign allocate = request_fire && !refuse;
@@ -638,12 +643,12 @@ module gx_migrate
   a_one_done_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(report_arb_valid && request_fire && refuse));
 
-  // A request of a host at its limit waits, and nothing else takes its place
+  // A request waiting for a drain keeps its place
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     request_valid && !request_fire |=> request_valid && $stable(request));
 
-  c_request_waits_for_host :
+  c_request_waits_for_drain :
   cover property (@(posedge clk) disable iff (!rst_n) request_valid && !refuse && host_full);
 
   a_no_ready_in_reset :
