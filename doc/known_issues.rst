@@ -15,14 +15,18 @@ data corruption or hang.
      - Missed target in the short test
      - Over the 200,000 cycles after warm-up that the target names
        (``make perf``, ``gx_top_isolation_full_large``) every victim's mean
-       read latency is 10.7 to 11.6% above its run without the aggressor
-       (106.5 to 107.6 cycles without it, 118.0 to 119.5 with it), and every
-       victim gets 96.8 to 97.3% of its demand (99.1 to 100.0% without it).
-       The aggressor is delivered 0.155 reads a cycle. Per stage, with the
-       aggressor against without it: request to bank grant 15.3 to 17.1
-       against 6.9 to 7.8 cycles, bank grant to translated queue 5.0 in both,
-       translated queue to AR 8.1 to 8.6 against 5.5 to 6.1, AR to R 84.4 to
-       84.6 against 84.1 to 84.2, and R to response 4.7 to 4.8 against 4.8.
+       read latency is 10.4 to 12.9% above its run without the aggressor
+       (106.3 to 107.9 cycles without it, 117.9 to 120.8 with it), and every
+       victim gets 96.7 to 97.3% of its demand (99.4 to 99.7% without it), so
+       the target is met. This run was made on this version with sub-queues
+       of 14 entries, before the last change to how the migration engine
+       takes a request of a host at its slot limit. The aggressor is delivered
+       0.155 reads a cycle. Per stage, with the aggressor against without it:
+       request to bank grant 15.4 to 17.8 against 6.7 to 7.7 cycles, bank
+       grant to translated queue 5.0 in both, translated queue to AR 8.3 to
+       9.3 against 5.6 to 6.5, AR to R 84.4 to 84.6 against 84.1 to 84.3, and
+       R to response 4.8 in both. Release 1.0 gave 10.7 to 11.6% over the
+       same run.
        The CI length of the test, ``gx_top_isolation_large`` (20,000 cycles),
        fails with its listed seed on the design with sub-queues of 14 entries:
        victims 1, 3 and 7 see 15.1%, 17.2% and 15.8% more read latency than

@@ -1267,12 +1267,12 @@ self-tests also pass on Verilator, on both builds.
    * - ``isolation``
      - fail
      - not run
-     - Victims' mean read latency rises 8.7% to just over 15% over the
-       20,000 cycles of the test (target 15%, victim 5 over) and every victim
-       gets 95.5% of its demand or more. Over the 200,000 cycles of
-       ``make perf`` (``gx_top_isolation_full_large``) it rises 10.7 to
-       11.6%, every victim gets 96.8 to 97.3% of its demand, and the bank
-       wait is 15.3 to 17.1 cycles against 6.9 to 7.8 without the aggressor
+     - Victims' mean read latency rises 7.5 to 17.2% over the 20,000 cycles
+       of the test (target 15%, victims 1, 3 and 7 over) and every victim
+       gets 94.9% of its demand or more. Over the 200,000 cycles of
+       ``make perf`` (``gx_top_isolation_full_large``) it rises 10.4 to
+       12.9%, every victim gets 96.7 to 97.3% of its demand, and the bank
+       wait is 15.4 to 17.8 cycles against 6.7 to 7.7 without the aggressor
    * - ``throughput``
      - pass
      - not run
