@@ -973,21 +973,17 @@ and the wall and CPU seconds of every build and test to
    * - Figure
      - Measured
    * - Lines of ``rtl/*.sv``
-     - 98.8% (1,266 of 1,282)
+     - 98.8% (1,298 of 1,314)
    * - Branches of ``rtl/*.sv``
-     - 97.8% (1,520 of 1,554)
+     - 97.9% (1,524 of 1,556)
    * - Cover points hit
      - 38 of 38
    * - Tests run, on 8 instrumented builds
-     - 32 of 83. ``gx_top_slots16_large`` and ``gx_top_slots16_small`` are
-       known issues of ``dv/tests.list``. ``gx_top_tiering_small`` failed a
-       check in this run, on Verilator only, which the change of the APB
-       requester below removes. The full ``make coverage`` has not been run
-       since
+     - 32 of 85, every one passing its checks on Verilator
    * - CPU seconds (verilate, compile, run)
-     - 2,725 (167, 1,506, 1,051)
+     - 3,244 (191, 1,772, 1,281)
    * - Wall time in ``bash .ci/run``, ``JOBS=4`` beside the other steps
-     - 1,709 s
+     - 1,897 s
 
 Coverage in CI
 ~~~~~~~~~~~~~~
