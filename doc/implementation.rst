@@ -249,7 +249,8 @@ After the changes of this version
 
 ``make synth`` ran again on the RTL of this version, with sub-queues of 14
 entries, copy buffer parts of 64 and 128 lines and the migration engine's age
-order, and met the clock with 33 ps to spare by the estimate. The latest path
+order, before the last change to how the engine takes a request of a host at
+its slot limit, which was not synthesized. It met the clock with 33 ps to spare by the estimate. The latest path
 still runs from the count of a host's ingress queue to the page stage of its
 decoder (32.8 ps), and the APB read path follows at 171.8 ps. The table gives
 the units whose size moved by more than 5,000 cells, and every other unit

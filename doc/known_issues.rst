@@ -88,7 +88,8 @@ data corruption or hang.
      - Limitation
      - ``make synth`` meets the 2.5 ns clock at the slow corner with 33 ps to
        spare by the synthesis estimate of the layout on the RTL of this
-       version, whose latest path runs from the count of host 1's ingress
+       version before the last change to the migration engine's request
+       register (not synthesized), whose latest path runs from the count of host 1's ingress
        queue to the page stage of its decoder, and with 86 ps on the RTL of
        release 1.0. The estimate report lists up to four latest paths of each kind,
        and the five with the least slack are these: from the read index of
