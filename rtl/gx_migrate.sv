@@ -130,6 +130,7 @@ module gx_migrate
   logic [BANKS-1:0][SLOTS-1:0] bank_request;
   logic [BANKS-1:0][SLOTS-1:0] bank_grant;
   logic [BANKS-1:0][SLOT_INDEX_W-1:0] bank_grant_index;
+  logic [BANKS-1:0][CHANS-1:0] chan_grant;
   logic [SLOTS-1:0] op_token;
 
   // Copy results per channel
@@ -321,7 +322,6 @@ module gx_migrate
     logic [SLOTS-1:0] token_request;
     logic [SLOTS-1:0] pick_from;
     logic [CHANS-1:0] chan_request;
-    logic [CHANS-1:0] chan_grant;
     logic [CHAN_W-1:0] chan_pick;
     logic chan_valid;
 
@@ -350,7 +350,7 @@ module gx_migrate
         .rst_n(rst_n),
         .request(chan_request),
         .advance(chan_valid && control_request == '0),
-        .grant(chan_grant),
+        .grant(chan_grant[b]),
         .grant_index(chan_pick),
         .grant_valid(chan_valid)
     );
@@ -385,16 +385,6 @@ module gx_migrate
 
     assign mop_valid[b] = bank_request[b] != '0;
     assign mop[b] = op[bank_grant_index[b]];
-
-`ifndef SYNTHESIS
-    a_chan_onehot :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chan_grant));
-
-    a_one_op_grant :
-    assert property (@(posedge clk) disable iff (!rst_n) bank_request[b] != '0 |-> $onehot(
-        bank_grant[b]
-    ));
-`endif
   end
 
   always_comb begin
@@ -617,6 +607,16 @@ module gx_migrate
             && page[first] == page[second];
       end
     end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_assert
+    a_chan_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chan_grant[b]));
+
+    a_one_op_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_request[b] != '0 |-> $onehot(
+        bank_grant[b]
+    ));
   end
 
   a_age_order :
