@@ -460,14 +460,9 @@ Migration
 ---------
 
 Pages move between the tiers in 4 KiB units. Up to 16 migrations run at once,
-at most ``HOST_SLOT_LIMIT`` of them for one host. A migration keeps its slot
-until the host writes held for its copy have completed, which can be shortly
-after the command that started it has completed. A command of a host whose
-running migrations are fewer than its limit waits for such a slot to be
-released, and is not failed for the slot limit. A command of a host whose
-running migrations already reach its limit completes ``FAILED``. Software starts a migration with
-the ``PIN`` command (to the other tier) or the ``DEMOTE`` command, which the
-policy engine turns into a migration request.
+at most ``HOST_SLOT_LIMIT`` of them for one host. Software starts a migration
+with the ``PIN`` command (to the other tier) or the ``DEMOTE`` command, which
+the policy engine turns into a migration request.
 
 A migration of page P from source frame S to destination frame D copies the 64
 lines of S to D in the migration traffic class, while the owner keeps reading
@@ -479,6 +474,17 @@ line has already been queued behind the owner's earlier requests to the page on
 the source channel. The wait is bounded by the time those earlier requests take
 to issue, plus two migration-class transfers paced by the share limiter (at most
 ``ceil(4096 / CLASS_SHARE)`` cycles each), plus a read and a write round trip.
+
+A migration ends when it reports its outcome, and the command that started it
+completes at that point. The migration keeps its slot until the host writes
+held for its copy have completed (the slot drains), and each of those writes is
+bounded as above. A request that finds no slot free, or whose host holds
+``HOST_SLOT_LIMIT`` slots, only because some of them still drain waits until
+one has drained and then starts. It is not failed. The engine takes one request
+at a time, so the requests behind it wait too, for no longer than that drain. A
+request is refused, and its command completes ``FAILED``, when all 16 slots
+hold migrations that have not ended or when its host already runs
+``HOST_SLOT_LIMIT`` migrations that have not ended.
 
 The copy buffer does not limit copies. Each source channel has its own
 part of the copy buffer, with room for the lines that it has read and not yet

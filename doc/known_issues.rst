@@ -264,20 +264,16 @@ data corruption or hang.
        the check allows. From the first to the last copy read the run makes
        768 reads in 6,137 cycles on each far channel, within the share. The
        test stays in ``dv/tests.list`` marked as a known issue.
-   * - Request of a migration that finds every slot held
-     - Weakness found by reading, not simulated
-     - A migration keeps its slot after it has reported its end, until the
-       host writes held for it have completed. The policy engine counts a
-       migration as ended when it reports, so it can request a 16th migration
-       while the engine still holds all 16 slots, one of them draining. The
-       engine refuses that request, and a command behind it completes
-       ``FAILED``. A request of a host at its own slot limit waits for the
-       drain instead (*Migration* in the interface specification), but a
-       request that finds no slot free at all is still refused, as the unit
-       testbench of the engine requires. No test reaches this case. A
-       request of a host whose running migrations reach its limit is refused
-       too, because a wait for a whole copy in the one request register would
-       hold back every other host's migrations.
+   * - Request of a host whose running migrations reach its slot limit
+     - Limitation
+     - A migration request of a host that already runs ``HOST_SLOT_LIMIT``
+       migrations is refused, and the ``PIN`` or ``DEMOTE`` command behind it
+       completes ``FAILED``. The engine takes one request at a time, and a
+       wait for a whole copy in its request register would hold back every
+       other host's migrations. A request that finds no slot free, or whose
+       host reaches its limit, only because some slots still drain after
+       their migrations have reported waits for a drain instead, since a
+       drain lasts only until the held writes of its slot have completed.
    * - Policy actions on a page that changed in flight
      - Weakness by design, not simulated
      - Once a swap demotion has been sent, the host's kept page can still

@@ -231,16 +231,18 @@ module gx_migrate
     slot_limit = regs.host[request.host].slot_limit;
     host_full = slot_limit != '0 && 32'(owned_count) >= 32'(slot_limit);
     host_running_full = slot_limit != '0 && 32'(running_count) >= 32'(slot_limit);
-    refuse = fatal || page_match != '0 || slot_free == '0 || host_running_full;
+    refuse = fatal || page_match != '0 || slot_busy == '1 || host_running_full;
   end
 
   // Refusals wait for the done port, slot reports go first
-  // A host whose slots reach its limit only because some of them still drain
-  // waits for one to drain instead of being refused. Those migrations have
-  // already reported, so software and the policy engine count them as ended,
-  // and a refusal would fail a command that the host's own count allows.
+  // A request that finds no free slot, or whose host reaches its limit, only
+  // because some slots still drain waits for one to drain instead of being
+  // refused. Those migrations have reported, so software and the policy engine
+  // count them as ended, and a refusal would fail a command that their own
+  // count allows. The drain ends once the slot's held writes complete, so the
+  // wait in the one request register is bounded.
   assign report_any = report != '0;
-  assign request_fire = request_valid && (refuse ? !report_any : !host_full);
+  assign request_fire = request_valid && (refuse ? !report_any : slot_free != '0 && !host_full);
   assign allocate = request_fire && !refuse;
   assign allocate_pick = slot_free & (~slot_free + SLOTS'(1));
 
@@ -650,6 +652,9 @@ module gx_migrate
 
   c_request_waits_for_drain :
   cover property (@(posedge clk) disable iff (!rst_n) request_valid && !refuse && host_full);
+
+  c_drain_wait_no_slot_free :
+  cover property (@(posedge clk) disable iff (!rst_n) request_valid && !refuse && slot_free == '0);
 
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !mreq_ready && mop_valid == '0 && creq_valid == '0);

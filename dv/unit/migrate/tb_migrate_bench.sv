@@ -200,6 +200,7 @@ module tb_migrate_bench
   int count_held = 0;
   int count_faults = 0;
   int count_abort_busy = 0;
+  int count_drain_wait = 0;
 
   // Copy buffer model, per source channel
   int buffer_held[NC];
@@ -329,18 +330,14 @@ module tb_migrate_bench
     return frame >= 0 && frame < ((tier == 0) ? NEAR_FRAMES : FAR_FRAMES);
   endfunction
 
-  // Slots the bench knows to be held, for a refusal at request time
-  function automatic int slots_in_use(int host, int except_page);
+  // Migrations that have not reported, for a refusal at request time
+  // Slots that have reported and still drain make a request wait, so they
+  // never count towards a refusal.
+  function automatic int migrations_running(int host, int except_page);
     int count = 0;
     for (int index = 0; index < PAGES; index++) begin
       if (live[index].valid && index != except_page && (host < 0 || live[index].host == host)) begin
         count++;
-      end
-    end
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if ((record[slot].valid && record[slot].mdone_seen) || cycle - record[slot].drained_cycle < 6)
-      begin
-        if (host < 0 || record[slot].host == host) count++;
       end
     end
     return count;
@@ -534,9 +531,10 @@ module tb_migrate_bench
       finish_record(owner);
     end else begin
       // A refusal at request time must have a reason the bench can see
-      legal = (cycle - fatal_cycle < 8) || slots_in_use(-1, index) >= SLOTS;
+      legal = (cycle - fatal_cycle < 8) || migrations_running(-1, index) >= SLOTS;
       if (regs.host[mdone.host].slot_limit != 0) begin
-        legal |= slots_in_use(int'(mdone.host), index) >= int'(regs.host[mdone.host].slot_limit);
+        legal |= migrations_running(int'(mdone.host), index) >=
+            int'(regs.host[mdone.host].slot_limit);
       end
       check(mdone.status == GX_MDONE_REFUSED, "request ended without a slot but not refused");
       check(legal, $sformatf("page %0h refused without a reason", mdone.page));
@@ -1213,6 +1211,8 @@ module tb_migrate_bench
     end
     record_history();
     if (fatal) fatal_cycle <= cycle;
+    // Count cycles of a request that waits for a drain with no slot free
+    if (rst_n && dut.request_valid && !dut.refuse && dut.slot_free == '0) count_drain_wait++;
   end
 
   // Test steps
@@ -1324,6 +1324,7 @@ module tb_migrate_bench
   initial begin
     int index;
     int base;
+    int refused;
     regs = '0;
     regs.near_base = GX_CPAGE_W'(NEAR_BASE);
     regs.far_base = GX_CPAGE_W'(FAR_BASE);
@@ -1369,7 +1370,7 @@ module tb_migrate_bench
     check_frames("install failures");
     report_phase("in place and install failures");
 
-    // Requests wait for a frame, duplicates and full slots are refused
+    // Requests wait for a frame, duplicates and requests with every slot running are refused
     frame_enable = '{1'b0, 1'b0};
     request(8, 0);
     wait_cycles(10);
@@ -1382,7 +1383,8 @@ module tb_migrate_bench
     check(count_refused == base + 1, "request refused while slots were free");
     request(40, 0);
     wait_cycles(10);
-    check(count_refused == base + 2 && !live[40].valid, "request with no free slot not refused");
+    check(count_refused == base + 2 && !live[40].valid,
+          "request with every slot running not refused");
     frame_enable = '{1'b1, 1'b1};
     wait_idle("waiting for frames");
     check_frames("waiting for frames");
@@ -1487,6 +1489,17 @@ module tb_migrate_bench
       $display("part %0d: %0d of %0d lines held with writes stalled", chan, buffer_held_max[chan],
                part_lines(chan));
     end
+
+    // Refuse a request while every slot copies
+    index = 0;
+    for (int slot = 0; slot < SLOTS; slot++) index += slot_view[slot].active;
+    check(index == SLOTS, $sformatf("%0d of %0d slots copying with writes stalled", index, SLOTS));
+    base = count_refused;
+    request(40, 1 - tier_of(40));
+    wait_cycles(10);
+    check(count_refused == base + 1 && !live[40].valid,
+          "request with every slot copying not refused");
+
     creq_ready_percent = 70;
     base = count_committed;
     wait_idle("buffer full");
@@ -1572,6 +1585,45 @@ module tb_migrate_bench
     held_delay = 20;
     quiet_knobs();
     report_phase("held drain");
+
+    // Every slot held, one of them draining: the request waits, then takes the drained slot
+    held_percent = 100;
+    held_delay = 4;
+    base = count_committed;
+    refused = count_refused;
+    request(44, 1 - tier_of(44));
+    wait_cycles(200);
+    held_freeze = 1'b1;
+    wait_cycles(20);
+    held_percent = 0;
+    wait_done(44, "no slot free");
+    index = 0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (record[slot].valid && record[slot].page == 44) index = record[slot].held_pending;
+    end
+    check(index > 0, "no slot free: no held half left when the migration committed");
+    frame_enable = '{1'b0, 1'b0};
+    for (int page = 0; page < SLOTS - 1; page++) request(page, 1 - tier_of(page));
+    wait_cycles(SLOTS + 10);
+    check(count_refused == refused, "request refused while a slot was free");
+    index = count_drain_wait;
+    request(40, 1 - tier_of(40));
+    wait_cycles(50);
+    check(live[40].valid && dut.request_valid && count_refused == refused,
+          "request with every slot held and one draining was refused");
+    check(count_drain_wait > index, "request never waited for a drain with no slot free");
+    held_freeze = 1'b0;
+    for (int waited = 0; waited < 200 && dut.request_valid; waited++) wait_cycles(1);
+    check(!dut.request_valid && live[40].valid && count_refused == refused,
+          "waiting request did not take the drained slot");
+    frame_enable = '{1'b1, 1'b1};
+    wait_idle("no slot free");
+    check(count_committed == base + SLOTS + 1, $sformatf(
+          "no slot free: %0d of %0d migrations committed", count_committed - base, SLOTS + 1));
+    check_frames("no slot free");
+    held_delay = 20;
+    quiet_knobs();
+    report_phase("no slot free, one draining");
 
     // Random mix on fixed seeds
     for (int round = 0; round < 6; round++) begin
