@@ -265,7 +265,7 @@ data corruption or hang.
        768 reads in 6,137 cycles on each far channel, within the share. The
        test stays in ``dv/tests.list`` marked as a known issue.
    * - Request of a migration that finds every slot held
-     - Weakness found by reading, not simulated
+     - Failing test
      - A migration keeps its slot after it has reported its end, until the
        host writes held for it have completed. The policy engine counts a
        migration as ended when it reports, so it can request a 16th migration
@@ -274,10 +274,16 @@ data corruption or hang.
        ``FAILED``. A request of a host at its own slot limit waits for the
        drain instead (*Migration* in the interface specification), but a
        request that finds no slot free at all is still refused, as the unit
-       testbench of the engine requires. No test reaches this case. A
+       testbench of the engine requires. A
        request of a host whose running migrations reach its limit is refused
        too, because a wait for a whole copy in the one request register would
        hold back every other host's migrations.
+       ``gx_top_drain_wait_large`` and ``gx_top_drain_wait_small`` reach the
+       case with nine promotions and seven pins. The first pin completes
+       ``DONE`` while its held write waits behind writes that memory does not
+       accept, and a pin sent then completes ``FAILED`` 40 cycles later,
+       before the held write has been issued. Both tests stay in
+       ``dv/tests.list`` marked as known issues.
    * - Policy actions on a page that changed in flight
      - Weakness by design, not simulated
      - Once a swap demotion has been sent, the host's kept page can still

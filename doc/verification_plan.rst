@@ -388,6 +388,10 @@ from the test name. Random stimulus comes from ``$urandom`` of that seed.
      - All 16 migration slots busy at once under traffic from every host, one
        aborted by a copy error, then the copy rate at shares 512 and 2048, as
        described in `Migration tests`_
+   * - ``drain_wait``
+     - A pin sent while 15 slots copy and one drains, which must wait for the
+       drain and complete ``DONE``, and a pin sent while all 16 slots copy,
+       which must complete ``BUSY``, as described in `Migration tests`_
    * - ``hot_lines``
      - Every host on one table line of its own, four lines of each of six
        pages, in four rounds of 200 requests a host sent as fast as credits
@@ -720,6 +724,29 @@ of 126 cycles. The share is the smaller term, so each far channel must carry at
 least 0.125 and 0.5 copy reads per cycle, a page every 512 and 128 cycles,
 within one read.
 
+``drain_wait`` fills the slots with nine promotions of host 0 and seven pins,
+so that the completion queue keeps room for two more commands. Reads of line
+63 of every page are delayed by 20,000 cycles in memory, and that of the first
+pin by 4,000 cycles, so no page can commit before its read returns. Once all
+16 pages have copy reads under way, AW of the first pin's far channel is held
+low, and its owner writes eight lines of another page on that channel and then
+line 63 of the pinned page. That line is being copied, so the block must hold
+the write, and after the copy the write waits behind the other eight. The first
+pin therefore completes ``DONE`` while its slot drains. At that cycle the test
+requires that the other 15 pages still wait for their line 63 and that the
+held write has not reached memory, and it prints the cycle. It then pins a
+page of the same host and keeps AW low for 1,500 more cycles, in which that
+pin must neither complete nor copy. After AW is released, the pin must start
+copying and complete ``DONE``.
+
+With that pin copying, all 16 slots copy and none drains. A further pin must
+then complete ``BUSY``, because 16 migrations are requested and not ended (see
+the command checks in *Groix-MTC registers*). ``FREE_NEAR`` must not change
+over it, its page must see no copy read, and a later ``UNPIN`` of the page
+must complete ``UNKNOWN_PAGE``. No fault may be logged. Every moved page, the
+refused one and the page of the eight writes are read back and checked by the
+model. A run that never reaches either state fails.
+
 Remap bank write queue
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -882,6 +909,10 @@ summary line.
      - Histograms of two epochs matched the model bin by bin
    * - ``migration.all_slots_busy``
      - 16 distinct pages with copy reads outstanding at once
+   * - ``migration.request_while_draining``
+     - A pin sent while 15 slots copy and one slot drains
+   * - ``migration.request_all_slots_copying``
+     - A pin that completed ``BUSY`` while 16 slots copied
    * - ``policy.promotion``, ``policy.swap``
      - Every hot page of a host with room promoted, and a hot page swapped in
        at the cap
@@ -1297,6 +1328,11 @@ self-tests also pass on Verilator, on both builds.
      - pass
      - Copy rate against the class share on the large build, see the known
        issues
+   * - ``drain_wait``
+     - fail
+     - fail
+     - The pin sent while a slot drains completes ``FAILED`` 40 cycles after
+       it was sent, see the known issues
    * - ``hot_lines``
      - pass
      - pass

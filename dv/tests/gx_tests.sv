@@ -30,6 +30,7 @@ module gx_tests;
   gx_test_slots16 u_slots16 ();
   gx_test_share_change u_share_change ();
   gx_test_hot_lines u_hot_lines ();
+  gx_test_drain_wait u_drain_wait ();
 
   initial begin
     string name;
@@ -63,6 +64,7 @@ module gx_tests;
       "slots16": u_slots16.run();
       "share_change": u_share_change.run();
       "hot_lines": u_hot_lines.run();
+      "drain_wait": u_drain_wait.run();
       default: begin
         fail($sformatf("no test named '%s'", name));
         tb.finish_test();
