@@ -1329,10 +1329,11 @@ self-tests also pass on Verilator, on both builds.
      - Copy rate against the class share on the large build, see the known
        issues
    * - ``drain_wait``
-     - fail
-     - fail
-     - The pin sent while a slot drains completes ``FAILED`` 40 cycles after
-       it was sent, see the known issues
+     - pass
+     - pass
+     - The drain was reached at cycle 9,823 on the large build and 9,908 on
+       the small one. The pin sent during it started copying 24 cycles after
+       the held write was issued, 102 cycles before that write was answered
    * - ``hot_lines``
      - pass
      - pass
