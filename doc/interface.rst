@@ -476,15 +476,18 @@ to issue, plus two migration-class transfers paced by the share limiter (at most
 ``ceil(4096 / CLASS_SHARE)`` cycles each), plus a read and a write round trip.
 
 A migration ends when it reports its outcome, and the command that started it
-completes at that point. The migration keeps its slot until the host writes
-held for its copy have completed (the slot drains), and each of those writes is
-bounded as above. A request that finds no slot free, or whose host holds
-``HOST_SLOT_LIMIT`` slots, only because some of them still drain waits until
-one has drained and then starts. It is not failed. The engine takes one request
-at a time, so the requests behind it wait too, for no longer than that drain. A
-request is refused, and its command completes ``FAILED``, when all 16 slots
-hold migrations that have not ended or when its host already runs
-``HOST_SLOT_LIMIT`` migrations that have not ended.
+completes at that point. The migration keeps its slot until every host write
+held for its copy has left its queue for memory (the slot drains), and each of
+those writes is bounded as above. A request that finds no slot free, or whose
+host holds ``HOST_SLOT_LIMIT`` slots, only because some of them still drain
+waits until one has drained and then starts. It is not failed. The engine
+takes one request at a time, so the requests behind it wait too, for no longer
+than that drain. A request is refused, and its command completes ``FAILED``,
+when its host already runs ``HOST_SLOT_LIMIT`` migrations that have not ended,
+or when all 16 slots hold migrations that have not ended. The policy engine
+sends no request while 16 migrations are requested and not ended, and a
+command then completes ``BUSY`` by the checks of *Groix-MTC registers*, so the
+second refusal guards the engine and no command is expected to meet it.
 
 The copy buffer does not limit copies. Each source channel has its own
 part of the copy buffer, with room for the lines that it has read and not yet

@@ -280,9 +280,11 @@ translation stage in one cycle is visible to the next operation.
    drained (steps 6 and 7), which can be after the migration has reported its
    end. A request of a host whose running migrations already reach its limit
    is refused, but one that reaches the limit only with slots that still
-   drain waits in the request register until one of them has drained. A
-   request for a page that already has a slot, a request that finds no slot
-   free and any request while the fatal status is set are refused too.
+   drain waits in the request register until one of them has drained, and so
+   does a request that finds no slot free while any slot drains. A request
+   for a page that already has a slot, a request that finds all 16 slots
+   running a copy and any request while the fatal status is set are refused
+   too.
 2. Install. The install operation checks at the translation stage that the
    entry is not in tier T and not migrating, sets the migrating bit and reports
    the source frame S. A failed check frees the slot and returns D to its stack

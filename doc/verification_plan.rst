@@ -564,7 +564,9 @@ Design review findings
        part must take a line in and give one out for 16 cycles in a row, and a
        part must have more than 16 reads and lines at once), then with copy
        writes stalled (a part must fill, then drain to empty), and aborts with
-       lines in the buffer (a line must be dropped)
+       lines in the buffer (a line must be dropped). A request that finds all
+       16 slots held with one draining must wait and then take the drained
+       slot, and one that finds all 16 copying must be refused
    * - S11
      - ``share_limiter``
      - Constant shares, cuts, raises and shares toggled every 3 to 700 cycles,
