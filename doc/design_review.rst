@@ -463,3 +463,94 @@ pipeline model, before their RTL was written.
        weighted round robin keeps its pointer and turn.
      - ``gx_remap_tb`` (turn unchanged over every grant in place of a held
        host)
+
+Compressed far pages
+--------------------
+
+The RTL of this release does not implement compressed far pages yet, and until
+it does their registers are unmapped, so an access to one gets ``pslverr``, a
+write to it is ignored and a read of it returns 0. The feature was reviewed
+before its specification was written, by working cases through its meeting
+with the migration protocol, the epochs, the policy and the response path
+(rows 20 to 24). Each fix is part of
+*Compressed far pages* in the interface specification. The rumur runs named
+below exist and are described in the guide *Protocol models*. Every test marked
+as planned is not written yet.
+
+.. list-table:: Review findings on compressed far pages
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 20
+     - A page is read while a plain demotion copies it, so the translation
+       stage sets its accessed bit (bit 30) in the mask-written access array.
+       The commit leaves the bit set, the far entry then reads as compressed,
+       and later reads return half-lines of another page. A scanner visit
+       that cleared bit 30 in far entries would turn compressed pages into
+       plain ones in the same way.
+     - High
+     - Bit 30 is an accessed bit only in near entries. The translation stage
+       sets it and the scanner tests and clears it only there, and every
+       commit writes it with the new frame, set for a compressed destination
+       and clear otherwise (*Remap entries of compressed pages*).
+     - Planned: ``gx_top_compress_*`` with reads during a plain demotion,
+       reads and a write after its commit, and a scanner sweep over table
+       lines that hold compressed entries
+   * - 21
+     - A compressing demotion has every line COPIED and sends its commit. A
+       write to line 9, granted just before the commit, goes to the source
+       and returns line 9 to NOT_COPIED. The commit then applies, and the
+       write is lost with the near frame.
+     - High
+     - The commit checks again at the translation stage, in the cycle in
+       which it applies, that every line is COPIED with no return pending.
+       Otherwise it is cancelled and sent again (*Demotion into a compressed
+       frame*).
+     - Migration model, compressing run (``make -C model
+       migrate_compress``). Planned: ``gx_top_compress_*`` with writes to a
+       copied line in the cycles around the commit
+   * - 22
+     - A promotion of a compressed page is running. A write to NOT_COPIED line
+       12 starts that line's copy and completes at the destination, and then
+       the engine's own token for line 12 copies the old line over the write.
+       Tokens of a compressing attempt that has ended can land after the
+       restart in the same way.
+     - High
+     - A token whose line is not NOT_COPIED at the translation stage is
+       dropped and reported done. Tokens and copy completions carry the
+       attempt number, and the restart waits until the ended attempt's tokens
+       and copies have drained and discards their read data (*Migration out
+       of a compressed frame*, *Demotion into a compressed frame*).
+     - Migration model, compressed-source and compressing runs (``make -C
+       model migrate_expand``, ``make -C model migrate_compress``).
+       Planned: ``gx_top_compress_*`` with both races
+   * - 23
+     - A read waits at the destination for a COPYING line of a compressed
+       source, and the copy fails. An abort can neither send the read back to
+       the source nor ever release it, so the owner's queue and the epoch
+       advance stop, and with them every host's migrations.
+     - High
+     - A copy error aborts the slot only while no request has been
+       translated to the destination. After that the line's copy is retried
+       once, and a second error writes a zero line, answers the held requests
+       of the line with ``MEM_ERROR``, commits the page, logs ``LINE_LOST``
+       and sets the fatal status (*Migration out of a compressed frame*).
+     - Migration model, compressed-source run (``make -C model
+       migrate_expand``). Planned: ``gx_top_compress_*`` with errors injected
+       on copy reads from compressed frames while reads and writes are held
+       at the destination
+   * - 24
+     - With a decode stage of its own, a read of a compressed page would take
+       6 to 7 cycles from its R beat to the host response, against the 4
+       allowed for every remap-cache hit.
+     - Medium
+     - The decode, one layer of 64-bit adds of base and sign-extended delta
+       and a select by code, is folded into a stage that the R path already
+       has and timed there (*Other units* under *Compressed far pages*).
+     - Planned: ``gx_top_latency_*`` reading compressed pages, and ``make
+       synth`` timing of the decode stage

@@ -870,3 +870,534 @@ Registers and commands
 
 The register map, the command and completion formats and the fault-log format
 are in *Groix-MTC registers*.
+
+Compressed far pages
+--------------------
+
+The RTL of this release does not implement compressed far pages yet, and until
+it does their registers are unmapped, so an access to one gets ``pslverr``, a
+write to it is ignored and a read of it returns 0.
+
+Most pages that the block demotes are cold, and most cold pages hold zeros,
+small integers or pointers into a narrow range. With compression, a demoted
+page whose 64 lines each fit in 32 bytes is stored in a 2 KiB compressed
+frame, so the far tier can back more pool pages than it has 4 KiB frames. The
+ratio is fixed at 2:1. The place of every line therefore follows from the
+remap entry, and a line is still read or written with one single-beat AXI
+transfer. You give the compressed region with ``COMP_BASE``, ``COMP_FRAMES``
+and ``COMP_STACK_BASE`` and enable compression for each host with
+``HOST_COMP_CTRL.ENABLE`` (see *Groix-MTC registers*). With ``COMP_FRAMES`` at
+0 no page is ever compressed.
+
+The migration rules below were checked with the compressed runs of the
+migration model before any RTL was written. The decisions listed in the guide
+*Protocol models* (section *Decisions*) are part of these rules, and each of
+them appears below.
+
+Compressed frames
+~~~~~~~~~~~~~~~~~
+
+Compressed frame c lies on far channel ``c mod NF`` at address
+``COMP_BASE * 4096 + (c >> log2 NF) * 2048``. Line L of the page that it holds
+takes a 32-byte slot, bytes ``[32 (L mod 2), 32 (L mod 2) + 32)`` of the
+64-byte beat at the frame's address plus ``(L >> 1) * 64``. Lines 2k and 2k + 1
+thus share one beat, with the even line in its lower half.
+
+A read of line L is a single-beat read of its beat, and the block takes the
+half of line L from the data. Only a copy writes a compressed frame. It writes
+line L as a single-beat write of the beat with the 32 strobes of its half set
+and the other 32 clear. The other AXI fields are as in `Memory channels`_.
+
+Each far channel holds ``ceil(COMP_FRAMES / NF)`` compressed frames from
+``COMP_BASE * 4096``. You must keep this region apart from the far frames
+(``ceil(FAR_FRAMES / NF)`` pages from ``FAR_BASE`` on every far channel) and
+below 2^44.
+
+Line codes
+~~~~~~~~~~
+
+A slot holds a 4-bit code in its bits 255:252 and a payload in bits 251:0. Slot
+bit k is bit ``256 (L mod 2) + k`` of the beat, so slot byte i is beat byte
+``32 (L mod 2) + i``, and byte i of a beat lies in bits ``[8i+7:8i]`` as on the
+AXI data bus and in host data. The code is therefore the upper half of slot
+byte 31. A field of several bytes is little-endian, with its lowest byte at the
+lowest address. For the codes, a line is taken as eight 64-bit words, word i in
+line bits ``[64i+63:64i]``, or as sixteen 32-bit words, word i in bits
+``[32i+31:32i]``.
+
+.. list-table:: Line codes
+   :header-rows: 1
+   :widths: 8 18 34 40
+
+   * - Code
+     - Name
+     - Decoded line
+     - Payload fields (slot bits)
+   * - 0
+     - ``ZERO``
+     - Every byte 0
+     - None
+   * - 1
+     - ``REPEAT``
+     - Every 64-bit word is V
+     - V in 63:0
+   * - 2
+     - ``BASE8_DELTA1``
+     - 64-bit word i, for i from 0 to 7, is (M[i] ? 0 : B) + sext(D[i])
+     - B in 63:0, D[i] in ``[64+8i+7:64+8i]`` (127:64), M in 135:128
+   * - 3
+     - ``BASE4_DELTA1``
+     - 32-bit word i, for i from 0 to 15, is (M[i] ? 0 : B) + sext(D[i])
+     - B in 31:0, D[i] in ``[32+8i+7:32+8i]`` (159:32), M in 175:160
+   * - 4
+     - ``BASE8_DELTA2``
+     - 64-bit word i, for i from 0 to 7, is (M[i] ? 0 : B) + sext(D[i])
+     - B in 63:0, D[i] in ``[64+16i+15:64+16i]`` (191:64), M in 199:192
+   * - 5 to 15
+     - Unused
+     - Every byte 0
+     - None
+
+sext(D) extends a delta to the width of the word by its top bit, and the add
+wraps at the width of the word. Mask bit M[i] (bit i of M) selects the implicit
+zero base for word i instead of the explicit base B. The compressor writes 0 to
+every payload bit that no field of the code names, and the decompressor ignores
+those bits. Every slot therefore decodes to a defined line, also one that has
+not been written since power-up, and an unused code reads as a zero line.
+
+The compressor stores a line with the lowest-numbered code that fits it:
+
+* ``ZERO`` fits a line whose every byte is 0.
+* ``REPEAT`` fits a line whose eight 64-bit words are equal.
+* A base-delta code with words of w bits and deltas of d bits fits as follows.
+  A word fits the zero base when it equals the sign extension of its own low d
+  bits. B is the first word, in word order, that does not fit the zero base,
+  or 0 when every word fits it. The code fits when every word that does not fit
+  the zero base, less B modulo 2^w, equals the sign extension of its low d
+  bits. A word that fits the zero base is stored with M[i] set and D[i] its low
+  d bits. Any other word is stored with M[i] clear and D[i] the low d bits of
+  the word less B.
+
+A line that no code fits cannot be stored in a compressed frame. The reference
+model must build the same slot bit for bit, because software and the
+testbench see memory. For example, a line whose 64-bit word i is
+``0x0000_7F00_1234_5000 + 8i`` is stored with code 2. Its slot bytes 0 to 7
+are ``00 50 34 12 00 7F 00 00`` (B), bytes 8 to 15 are
+``00 08 10 18 20 28 30 38`` (the deltas), bytes 16 to 30 are 0 (M clear and
+unused bits), and byte 31 is ``0x20``.
+
+Remap entries of compressed pages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A far entry with bit 30 set is compressed, and its ``frame`` field numbers a
+compressed frame. Bit 30 keeps its meaning as the accessed bit in near
+entries.
+
+.. list-table:: Bit 30 of a remap entry
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Tier
+     - Bit 30
+     - Meaning
+   * - Near
+     - ``accessed``
+     - Set when a request translates to the page. The cold scanner tests and
+       clears it.
+   * - Far
+     - ``compressed``
+     - Set when ``frame`` is a compressed frame. Only a commit and table-init
+       write it.
+
+The translation stage sets bit 30 only in near entries. A scanner visit tests
+and clears it only in near entries, leaves bit 30 of every far entry of its
+line unchanged and never finds a far entry cold. Every commit writes bit 30
+together with the new frame: set for a compressed destination and clear for
+any other. The accessed bits are written by mask, so without this rule a near
+page read during a plain demotion would keep its accessed bit after the commit
+and be taken for a compressed page. An abort changes only the migrating bit,
+so a compressed source stays compressed and a near source keeps its accessed
+bit.
+
+Frame lists
+~~~~~~~~~~~
+
+Free compressed frames come from a third free stack, built like the near and
+far stacks. Its top entries are kept on chip, and whole lines of 16 entries
+spill to and fill from its region in near memory in the table class. The
+region starts at ``COMP_STACK_BASE``, is laid out like the table (line i on
+near channel ``i mod NN`` at ``COMP_STACK_BASE * 4096 + (i >> log2 NN) * 64``),
+holds a frame number in bits [28:0] of each 32-bit entry and needs
+``ceil(COMP_FRAMES / 16)`` lines. Compressed frames that were never used come
+from a bump pointer of their own, so the region needs no initialization. An
+AXI error on one of its lines is handled like an error on any other list line.
+
+A deferred-free entry also names the kind of its frame. In the release that
+builds compressed far pages the entry is 64 bits wide, eight to a line, entry k
+in bits [64k+63:64k] of the line. This layout holds whether or not you
+configure compression.
+
+.. list-table:: Deferred-free entry with compressed far pages
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 28:0
+     - ``frame``
+     - Frame number within its kind
+   * - 29
+     - ``tier``
+     - 0 near, 1 far
+   * - 30
+     - ``compressed``
+     - Set for a compressed frame, whose ``tier`` is 1
+   * - 31
+     - Reserved
+     - 0
+   * - 33:32
+     - ``epoch``
+     - Epoch in which the frame was freed
+   * - 63:34
+     - Reserved
+     - 0
+
+The deferred-free region then needs
+``ceil((NEAR_FRAMES + FAR_FRAMES + COMP_FRAMES) / 8)`` lines. Keep the
+compressed stack region apart from the table and the other list regions, as
+they are kept apart from each other.
+
+Configuration and table-init
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With compression the `Configuration sequence`_ changes in two steps. In step 1
+you also program ``COMP_BASE``, ``COMP_FRAMES``, ``COMP_STACK_BASE`` and the
+pool range of every host, because table-init loads each host's far and
+compressed counts from the pool ranges. In step 3 you also program
+``HOST_FAR_RESERVE`` and ``HOST_COMP_CTRL`` of every host. The sum of the far
+reservations must not exceed ``FAR_FRAMES``. The block does not check this sum,
+and with a larger one the guarantee of `Far reservations`_ does not hold.
+
+Table-init is refused, as described under `Configuration sequence`_, when
+``POOL_PAGES`` exceeds 2^29, when ``COMP_FRAMES`` exceeds 2^29, or when
+``POOL_PAGES`` exceeds both ``FAR_FRAMES`` and ``COMP_FRAMES``. Otherwise it writes the table and empties the lists as follows.
+
+.. list-table:: Table-init with compressed far pages
+   :header-rows: 1
+   :widths: 22 34 44
+
+   * - Pool
+     - Entry p
+     - Free after table-init
+   * - ``POOL_PAGES <= FAR_FRAMES``
+     - Far frame p, bit 30 clear, as without compression
+     - Near ``[0, NEAR_FRAMES)``, far ``[POOL_PAGES, FAR_FRAMES)``, compressed
+       ``[0, COMP_FRAMES)``
+   * - ``POOL_PAGES > FAR_FRAMES``
+     - Far tier, compressed frame p, bit 30 set
+     - Near ``[0, NEAR_FRAMES)``, far ``[0, FAR_FRAMES)``, compressed
+       ``[POOL_PAGES, COMP_FRAMES)``
+
+In the second case every far frame is free, so the far reservations hold from
+the start. The data of a compressed page before its first write is whatever
+its slots decode to, as an uncompressed frame holds whatever memory holds.
+Table-init sets ``HOST_NEAR_OCCUPANCY`` to 0 and loads ``HOST_FAR_OCCUPANCY``
+or ``HOST_COMP_OCCUPANCY``, whichever matches the frames that it gave, with the
+number of pages of the host's pool range below ``POOL_PAGES``. The other of
+the two is set to 0. A later change of a pool range does not change these
+counts.
+
+Demotion into a compressed frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A demotion of a near page whose owner has ``HOST_COMP_CTRL.ENABLE`` set takes a
+compressed frame when one is free, and is then a compressing demotion. This
+holds for the policy engine's demotions and for ``DEMOTE`` alike. A demotion
+that finds no free compressed frame is a plain demotion from the start. A
+``PIN`` to far is always a plain demotion, because a pinned page is never
+compressed.
+
+Every line that a compressing demotion reads from the source passes the
+compressor on its way to the compressed frame. Host writes are not mirrored,
+because a host write can carry partial strobes and the compressor needs the
+whole line. Reads and writes go to the source, and a write returns its line to
+NOT_COPIED, so that every line is copied after its last write:
+
+* A write to a COPIED line returns the line to NOT_COPIED when it is
+  translated.
+* A write to a line in COPYING marks a return, which the line's copy takes
+  when it ends, in place of COPIED. Several writes to one line in COPYING make
+  one return.
+* A read of a line in COPYING goes to the source at once and is not ordered
+  behind the line's copy token. Only the copy read waits for earlier writes of
+  the line, as in every migration.
+
+The attempt ends when a line fits no code, or when the count of returns in the
+attempt reaches 64, since such a page is not cold. The slot then restarts as a
+plain demotion:
+
+1. The slot's attempt number advances at once. The number is one bit, 0 for
+   the compressing attempt and 1 after the restart, since a slot restarts at
+   most once. Every copy token and every copy completion carries it.
+2. Tokens of the ended attempt are dropped at the translation stage and at the
+   head of their sub-queue. Copy reads of the ended attempt discard their data
+   when it returns, and its copy writes in flight complete into the compressed
+   frame.
+3. Once no token of the ended attempt is queued and none of its copies is in
+   flight, the compressed frame enters the deferred-free queue with the current
+   epoch. The slot takes a far frame under the rule of `Far reservations`_ and
+   waits while there is none for the owner. It then sets every line to
+   NOT_COPIED and copies the page again from line 0 as a plain demotion.
+
+A token of the ended attempt that is still in the bank pipeline at the restart
+is dropped later at the translation stage by its attempt number. Host writes
+between the end of the attempt and the restart go to the source and change no
+line state. A copy error of an ended attempt is discarded with its data and
+does not abort the slot. A copy error of a running compressing attempt aborts
+the slot as in a plain migration, the page stays near and the compressed frame
+enters the deferred-free queue.
+
+The engine sends the commit operation once every line is COPIED, and it has at
+most one commit operation in flight. At the translation stage, in the cycle in
+which it applies, the commit checks again that every line is COPIED with no
+return pending. If a line has returned since the commit was sent, the commit is
+cancelled, and the engine sends it again once every line is COPIED. A restart
+and an abort both wait for the outcome of a commit operation in flight. The
+commit maps the page to the compressed frame with bit 30 set. From then on
+reads of the page go to the compressed frame, and a write starts an expansion.
+
+Migration out of a compressed frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A promotion of a compressed page, by the policy engine or by a ``PIN`` to near,
+and an expansion (see `Expansion on a write`_) copy out of a compressed frame.
+Their copy reads pass the decompressor. A compressed frame never takes a host
+write, so the destination serves each line once its copy has begun:
+
+* An engine copy token whose line is not NOT_COPIED at the translation stage is
+  dropped there and reported done, so no line is ever copied twice.
+* A read of a NOT_COPIED line goes to the source.
+* A write to a NOT_COPIED line starts the line's copy. The translation stage
+  issues the copy token itself with the write's second entry credit, the line
+  becomes COPYING, and the write is held at the destination. In an expansion
+  to far both go to the owner's far sub-queue, the token first. The token that
+  a write issues is kept apart from the engine's own token for the line, so the
+  engine's token can still be in the bank while the write's copy is in flight.
+* A request to a line in COPYING goes to the destination and is held until the
+  line is COPIED. A request to a COPIED line goes to the destination without a
+  hold.
+
+A copy error aborts the slot only while no host request has been translated to
+the destination, held or not. The choice between abort and retry is made in one
+step with the translation of requests, so no request is translated to the
+destination in the cycle in which a copy error aborts the slot. After an abort
+the page stays in its compressed frame, reads of it go to the source (also for
+lines that were copied), and writes wait in the bank until a new migration of
+the page is installed. Such a write parks and asks for an expansion like any
+write to a compressed page.
+
+Once a request has been translated to the destination, a copy error retries the
+line's copy once instead. The retry issues the copy read again without a token,
+because a token would be dropped while the line is in COPYING. A line has one
+retry, counted over its copy read and copy write errors together, and requests
+to the line, also writes that arrive after the first error, stay held through
+the retry. If the retry fails too, the engine writes a zero line to the
+destination line (a class write with every strobe), marks the line COPIED,
+answers every request held for the line until that write with ``MEM_ERROR``,
+logs a ``LINE_LOST`` fault, and sets ``STATUS.FATAL`` and its interrupt cause.
+The requests answered with errors include those translated after the second
+error. A request translated after the zero line is written is served at the
+destination, so a read then returns zeros. The page commits once every line is
+COPIED, so no request ever waits on a line that will not be copied. Every copy
+error also logs a ``COPY`` fault, as in a plain migration.
+
+The engine's operations reach the translation stage in order, so the commit
+passes it after every token that the engine sent before the commit. A dropped
+token therefore never names a slot that has committed.
+
+Expansion on a write
+~~~~~~~~~~~~~~~~~~~~
+
+A write to a compressed page that is not migrating cannot go to its frame. It
+parks in its remap bank like a miss that waits for an MSHR, and every later
+request of that host that passes the same bank waits behind it, in order. The
+bank asks the policy engine, the only unit that requests migrations, to expand
+the page. The engine moves the page as follows:
+
+1. To near, when the owner has the headroom that a promotion needs (see
+   `Policy engine`_).
+2. Otherwise to a far frame, when the rule of `Far reservations`_ gives the
+   owner one. A frame that the rule allows only by counting the deferred-free
+   queue makes the expansion wait for the epoch that releases it.
+3. Otherwise the write is answered with ``MEM_ERROR`` and does not change
+   memory, a ``CAPACITY`` fault is logged, the page stays compressed and the
+   requests parked behind the write replay.
+
+When the install of the expansion passes the bank, the parked write replays
+and follows the compressed-source rules above, so it starts its line's copy. A
+write that finds a migration of its page already requested waits for that
+migration's install and asks for no second one. An expansion needs neither
+``CTRL.ENABLE`` nor ``POLICY_CTRL``, and it uses no migration budget. The
+engine takes expansions after software commands and ahead of every automatic
+move (cap demotions, swaps and promotions). An expansion waits for a free
+migration slot, within ``HOST_SLOT_LIMIT`` of its owner. While
+``STATUS.FATAL`` is set no expansion is requested, and the write is answered
+as in step 3.
+
+A ``PIN`` to far of a compressed page expands it into a far frame, since a
+pinned page is never compressed. A ``DEMOTE`` of a compressed page completes
+``DONE`` without a migration, as for any far page.
+
+Far reservations
+~~~~~~~~~~~~~~~~
+
+With compression the pool can exceed the far frames, so far frames can run
+out. Each host therefore has a far reservation (``HOST_FAR_RESERVE``), kept
+like the near one. For host h let F(h) be ``HOST_FAR_OCCUPANCY`` plus the
+migrations of h's pages to a far frame that are requested and not yet ended,
+and let U(g) be the part of ``HOST_FAR_RESERVE`` of host g not covered by F(g),
+or 0. A plain demotion, an expansion to far and a restart of host h take a far
+frame while F(h) is below h's far reservation, or while ``FREE_FAR`` exceeds
+the sum of U(g) over every other host g. Far frames in the deferred-free queue
+count as coming frames in this rule. A migration that the rule allows only by
+counting them waits for the epoch that releases them instead of failing. When
+the rule finds no far frame for h, free or coming, an expansion fails and a
+plain demotion or a restart waits.
+
+A plain demotion never fails for lack of a far frame. It waits, also when it is
+a cap demotion after a quota cut, and it never takes a frame that another
+host's reservation holds. Only an expansion fails, with ``CAPACITY``. While
+the far reservations sum to at most ``FAR_FRAMES``, a host whose pool pages fit
+within its near and far reservations together never sees a ``CAPACITY``
+error, whatever the other hosts do. Compressed frames have no reservation, and
+a compressing demotion takes any free one.
+
+The block counts each host's far frames and compressed frames at every commit,
+beside its near occupancy, in ``HOST_FAR_OCCUPANCY`` and
+``HOST_COMP_OCCUPANCY``.
+
+Requests during compressed migrations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two tables below replace the table of a plain migration for the two kinds
+of compressed migration. The state is the line's state when the request is
+translated.
+
+.. list-table:: Line states, compressed source (promotion or expansion)
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Line state
+     - Read goes to
+     - Write goes to
+   * - NOT_COPIED
+     - Source, through the decompressor
+     - Destination, held. The write first starts the line's copy, and the line
+       becomes COPYING
+   * - COPYING
+     - Destination, held until COPIED
+     - Destination, held until COPIED
+   * - COPIED
+     - Destination
+     - Destination
+   * - After commit
+     - Destination
+     - Destination
+
+.. list-table:: Line states, compressed destination (compressing demotion)
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Line state
+     - Read goes to
+     - Write goes to
+   * - NOT_COPIED
+     - Source
+     - Source
+   * - COPYING
+     - Source, at once
+     - Source, and the line returns to NOT_COPIED when its copy ends
+   * - COPIED
+     - Source
+     - Source, and the line returns to NOT_COPIED
+   * - After commit
+     - Compressed frame, through the decompressor
+     - Parks and starts an expansion
+
+These rules hold wherever requests and migration operations meet on one page
+or line of a compressed migration. `Ordering`_ holds for everything else.
+
+.. list-table:: Meetings during compressed migrations
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Engine token and a write to the same NOT_COPIED line of a compressed
+       source
+     - Whichever reaches the translation stage first starts the copy. The
+       other, if it is the engine's token, is dropped and reported done. The
+       write is held at the destination until the line is COPIED.
+   * - Commit of a compressing demotion and a write to a COPIED line
+     - A write translated before the commit returns the line, and the commit
+       is cancelled at the translation stage and sent again once the line is
+       copied again. A write translated after the commit parks and starts an
+       expansion.
+   * - End of a compressing attempt and its tokens and copies
+     - Nothing of the ended attempt marks a line COPIED or writes a frame that
+       has been freed. Its tokens are dropped by attempt number, its read data
+       is discarded, and the restart waits for its copy writes.
+   * - Copy error of a compressed source and requests at the destination
+     - Abort while no request has reached the destination. After that one
+       retry, then a zero line, error responses for the held requests of the
+       line, ``LINE_LOST`` and a commit.
+   * - Abort of a compressed source and later writes
+     - The writes wait in the bank and park for a new expansion of the page.
+       Reads go to the compressed frame.
+   * - Several writes to one compressed page that is not migrating
+     - The first parks and asks for the expansion. Every later request of
+       the owner in that bank waits behind it, and they replay in arrival
+       order after the install.
+   * - Expansion that finds no frame
+     - The write gets ``MEM_ERROR`` and a ``CAPACITY`` fault. The requests
+       behind it replay, and each further write to the page asks again.
+   * - Reuse of a compressed frame
+     - A compressed frame freed by a commit (the source of a promotion or
+       expansion) or by a restart or abort (the destination of a compressing
+       demotion) is handed out again under the reuse rule of `Ordering`_.
+
+Other units
+~~~~~~~~~~~
+
+The hot-page tracker samples a request translated to a compressed frame as a
+far access of its page, counted in the sketch of the compressed frame's far
+channel, and a hot compressed page is promoted like any other far page. The
+cold scanner is unchanged apart from the rule for bit 30.
+
+One compressor per far channel sits on the copy path between the copy buffer
+and the far write, and one decompressor per far channel sits on its read path
+ahead of the tracker buffer and the copy buffer. Both take one line per cycle.
+The latencies of `Latency`_ hold for compressed pages too, so a host read of a
+compressed page takes at most 4 cycles from its R beat to the host response.
+
+.. list-table:: Fault codes of compressed far pages
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Logged when
+     - Info
+   * - 11
+     - ``CAPACITY``
+     - A write to a compressed page finds no frame for its expansion, or
+       ``STATUS.FATAL`` is set. Host and tag are those of the write.
+     - HPA[49:6], the low 44 bits of the line address
+   * - 12
+     - ``LINE_LOST``
+     - The retried copy of a line of a compressed source fails. Host is the
+       page's owner, tag 0.
+     - Pool line, the pool page in bits 34:6 and the line in bits 5:0
+
+A ``LINE_LOST`` fault sets ``STATUS.FATAL`` and the ``FATAL`` interrupt cause,
+and no new migration starts after it.

@@ -46,11 +46,18 @@ data corruption or hang.
    * - Compressed far pages
      - Feature not yet built
      - Inline compression of demoted far pages, the first item of the later
-       work, is not in the RTL. Its migration, write-hold, commit and
-       reclamation rules are model-checked ahead of the RTL (``make model``,
-       the compressed runs of the migration model), and the guide *Protocol
-       models* lists the decisions those runs fixed. The interface
-       specification, the registers and the RTL do not have the feature yet.
+       work, is specified but not in the RTL. The specification is the
+       section *Compressed far pages* of the interface specification, with
+       its registers in the section *Compressed far pages* of *Groix-MTC
+       registers*, and the review findings on it are rows 20 to 24 in the
+       section *Compressed far pages* of the design review. Its migration,
+       write-hold, commit and reclamation rules are model-checked ahead of
+       the RTL (``make model``, the compressed runs of the migration model),
+       and the guide *Protocol models* lists the decisions those runs fixed.
+       The registers of the feature are unmapped in this release, and its
+       directed tests are planned, not written. When the registers are
+       built, the unmapped accesses of ``gx_top_regs_*`` at 0x0024 and at
+       host configuration offset 0x20 must move to addresses that stay free.
    * - Zipf target at full size
      - Missed target
      - At full size, measured before the copies were moved onto pool

@@ -925,3 +925,163 @@ every way of their set locked. It can receive a table fault on each near
 channel in every cycle, so when table accesses fail on both near channels for
 several cycles in a row, a fault that finds its queue full is lost and is
 counted in ``FAULT_LOST`` as well.
+
+Compressed far pages
+--------------------
+
+The RTL of this release does not implement compressed far pages yet, and until
+it does every register of this section is unmapped, so an access to one gets
+``pslverr``, a write to it is ignored and a read of it returns 0. The feature
+itself is specified under *Compressed far pages* in the interface
+specification, and ``sw/gx_regs.h`` gives these offsets and fields in a block
+of their own.
+
+.. list-table:: Global registers of compressed far pages (not implemented in this release)
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0024
+     - ``FREE_COMP``
+     - RO
+     - 0x0000_0000
+     - Free compressed frames
+   * - 0x0028
+     - ``COMP_RESTARTS``
+     - RC
+     - 0x0000_0000
+     - Compressing demotions restarted as plain demotions
+   * - 0x002C
+     - ``COMP_EXPANSIONS``
+     - RC
+     - 0x0000_0000
+     - Expansions requested
+   * - 0x0030
+     - ``CAPACITY_ERRORS``
+     - RC
+     - 0x0000_0000
+     - Writes refused for lack of a frame
+   * - 0x00C0
+     - ``COMP_BASE``
+     - RW
+     - 0x0000_0000
+     - Compressed frame base page
+   * - 0x00C4
+     - ``COMP_FRAMES``
+     - RW
+     - 0x0000_0000
+     - Compressed frame count
+   * - 0x00C8
+     - ``COMP_STACK_BASE``
+     - RW
+     - 0x0000_0000
+     - Compressed free-stack region base page
+
+.. list-table:: Per-host far status registers, host h at 0x0280 + 0x10 * h (not implemented in this release)
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - +0x0
+     - ``HOST_FAR_OCCUPANCY``
+     - RO
+     - 0x0000_0000
+     - Far frames the host holds
+   * - +0x4
+     - ``HOST_COMP_OCCUPANCY``
+     - RO
+     - 0x0000_0000
+     - Compressed frames the host holds
+
+.. list-table:: Per-host compression registers, host h at 0x1000 + 0x100 * h (not implemented in this release)
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - +0x20
+     - ``HOST_COMP_CTRL``
+     - RW
+     - 0x0000_0000
+     - Compression enable
+   * - +0x24
+     - ``HOST_FAR_RESERVE``
+     - RW
+     - 0x0000_0000
+     - Far frames reserved for the host
+
+The per-host registers follow the rule of the other per-host registers and
+exist only for hosts below ``BUILD.HOSTS``. Base registers hold a channel page
+number, as in *Configuration*.
+
+.. list-table:: Fields of compressed far pages (not implemented in this release)
+   :header-rows: 1
+   :widths: 24 10 46
+
+   * - Register and field
+     - Bits
+     - Meaning
+   * - ``FREE_COMP.COUNT``
+     - 29:0
+     - Compressed frames free for demotion, including those never used
+   * - ``COMP_RESTARTS.NO_FIT``
+     - 15:0
+     - Compressing attempts ended by a line that fits no code, since the last
+       read, saturating at 65,535
+   * - ``COMP_RESTARTS.RETURNS``
+     - 31:16
+     - Compressing attempts ended by 64 line returns, since the last read,
+       saturating at 65,535
+   * - ``COMP_EXPANSIONS.COUNT``
+     - 31:0
+     - Expansions that the policy engine requested since the last read,
+       saturating at 2^32 - 1
+   * - ``CAPACITY_ERRORS.COUNT``
+     - 31:0
+     - Writes answered with a ``CAPACITY`` fault since the last read,
+       saturating at 2^32 - 1. A fault lost on the way to the log is counted
+       too.
+   * - ``COMP_BASE.PAGE``
+     - 31:0
+     - Page of compressed frame 0 on each far channel. Two compressed frames
+       share a page.
+   * - ``COMP_FRAMES.COUNT``
+     - 29:0
+     - Compressed frames. 0 turns compression off. Table-init is refused
+       above 2^29.
+   * - ``COMP_STACK_BASE.PAGE``
+     - 31:0
+     - First page of the compressed free-stack region
+   * - ``HOST_FAR_OCCUPANCY.COUNT``
+     - 29:0
+     - Far frames held by the host's pages, not counting compressed frames.
+       Loaded by table-init and counted at each committed migration.
+   * - ``HOST_COMP_OCCUPANCY.COUNT``
+     - 29:0
+     - Compressed frames held by the host's pages. Loaded by table-init and
+       counted at each committed migration.
+   * - ``HOST_COMP_CTRL.ENABLE``
+     - 0
+     - Demotions of the host's pages take a compressed frame when one is
+       free. A write applies to demotions requested after it.
+   * - ``HOST_FAR_RESERVE.COUNT``
+     - 29:0
+     - Far frames reserved for the host. Keep the sum over the hosts within
+       ``FAR_FRAMES``, which the block does not check.
+
+The fault log takes two more codes with this feature, 11 ``CAPACITY`` and 12
+``LINE_LOST``, whose info the interface specification gives. A ``LINE_LOST``
+fault sets ``STATUS.FATAL`` and the ``FATAL`` interrupt cause. ``FREE_FAR``
+keeps counting plain far frames only, and ``DFQ_COUNT`` counts waiting frames
+of all three kinds.
