@@ -554,3 +554,142 @@ as planned is not written yet.
        has and timed there (*Other units* under *Compressed far pages*).
      - Planned: ``gx_top_latency_*`` reading compressed pages, and ``make
        synth`` timing of the decode stage
+
+The specification was then reviewed by one reviewer who had only the
+requirements and the changed specification, and every row below is a fault
+that the reviewer showed with a sequence of steps.
+
+.. list-table:: Review findings on the compressed far pages specification
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Host h holds every far frame in its unused far reservation. Host g,
+       without compression, issues 16 ``DEMOTE`` commands, and each demotion
+       waits in a slot for a far frame that never comes. h then writes a
+       compressed page, its expansion waits for a slot that is never
+       released, and every later request of h in that bank waits with it.
+     - High
+     - The far rule is applied when a migration is requested, before it takes
+       a slot. A plain demotion that gets no far frame, free or coming, is not
+       requested and its ``DEMOTE`` or ``PIN`` completes ``FAILED``, and a
+       restart that gets none aborts. An expansion chooses its destination
+       before it waits for a slot, so a write that no frame can reach is
+       answered at once (*Far reservations*, *Expansion on a write*,
+       *Demotion into a compressed frame*).
+     - Planned: ``gx_top_compress_*`` with every slot asked for by demotions
+       that get no far frame and a write of the reserved host, and the
+       restart's abort in the migration model
+   * - S2
+     - A ``PIN`` to far of compressed page P is accepted while no far frame can
+       be given to its owner. A write of P parks behind that migration, which
+       is then refused, so the write never replays and its host's bank stops.
+       A promotion kept from starting by the fatal status does the same.
+     - Medium
+     - A write that waits for a migration of its page that ends without an
+       install asks for an expansion at that point, as if it had just parked
+       (*Expansion on a write*).
+     - Planned: ``gx_top_compress_*`` with a write behind a refused ``PIN``
+       to far, and the case in the migration model
+   * - S3
+     - A compressed page is promoted into a near frame that still holds
+       another host's data. A line's copy fails twice, and the zero line write
+       then gets ``SLVERR``. The line is marked COPIED all the same, the page
+       commits, and a later read of the line returns the other host's data.
+     - Medium
+     - Requests to a lost line are answered with ``MEM_ERROR`` without a
+       memory access. The zero line is written again after every error, and
+       the line becomes COPIED only with its OKAY response (*Migration out of
+       a compressed frame*).
+     - Planned: ``gx_top_compress_*`` with errors on the zero line write
+       while the line is read, and the case in the migration model
+   * - S4
+     - Host h, whose pages fit its reservations, writes a compressed page
+       while another host's move to near is in flight, or while h's reserved
+       near frame waits in the deferred-free queue. The promotion headroom is
+       short for that moment, the far frames are reserved for others, and the
+       write fails with ``CAPACITY``.
+     - Medium
+     - An expansion of a host below its near reservation waits and tries
+       again while a near frame can still come for it, and fails only when
+       none can (*Expansion on a write*, step 3).
+     - Planned: ``gx_top_compress_*`` with writes of the reserved host during
+       another host's promotion and during a deferred near frame's epoch
+   * - S5
+     - Host h expands a page into a far frame that waits in the deferred-free
+       queue, which leaves h no unused far reservation. Host k's demotion then
+       counts the same frame under the test for other hosts, and both wait for
+       the one frame that the epoch releases.
+     - Medium
+     - A migration that the far rule allows takes a free far frame at once or
+       claims one coming frame. The deferred-free queue hands far frames to
+       the claims in order, and the other hosts' test counts only unclaimed
+       frames (*Far reservations*).
+     - Planned: ``gx_top_compress_*`` with two hosts waiting for one coming
+       far frame
+   * - S6
+     - Software cuts the cap of host h, which has no far reservation and no
+       compression, and raises the near reservation of host g, which holds
+       every far frame in reserve. h's cap demotions never get a far frame, g
+       never reaches its near reservation, and g gets ``CAPACITY`` errors
+       although its pages fit its reservations.
+     - Medium
+     - The guarantee of *Far reservations* names its conditions. A host whose
+       cap is cut keeps a far reservation of at least its pool pages less its
+       new cap until the cut has taken effect, and a raised near reservation
+       is covered by free frames or cap cuts. Cap demotions that wait hold no
+       slot, and the command rules under *Compressed far pages* in *Groix-MTC
+       registers* say that they can wait without bound.
+     - Planned: ``gx_top_compress_*`` with a cap cut that meets the condition
+       and one that does not
+   * - S7
+     - A lost line of one host's page set the fatal status, which stops every
+       expansion, so every other host's writes to compressed pages failed
+       with ``CAPACITY`` until reset.
+     - Medium
+     - ``LINE_LOST`` raises the ``FATAL`` interrupt cause and leaves
+       ``STATUS.FATAL`` clear, which changes the fix of row 23. The guarantee
+       names table write-back and list line errors as its exception (*Other
+       units*, *Far reservations*).
+     - Planned: ``gx_top_compress_*`` with a lost line of one host while
+       another host expands pages
+   * - S8
+     - *Memory channels* gave the deferred-free entry as 32 bits, 16 to a
+       line, while *Frame lists* gives 64 bits, eight to a line, for the
+       release that builds compression. A region sized by the first overflows
+       into the next region once that release is built. The table-init
+       refusal rule of ``STATUS`` was stale too, and a refusal for
+       ``COMP_FRAMES`` could not be told from the fault.
+     - Low, High once built
+     - *Memory channels* gives both entry layouts and region sizes by release,
+       the refusal paragraph of ``STATUS`` points to *Compressed far pages*
+       in *Groix-MTC registers*, info bit 32 of ``TABLE_INIT`` marks a
+       ``COMP_FRAMES`` refusal, and ``sw/gx_regs.h`` gives the 64-bit entry
+       and the region size.
+     - Planned: ``gx_top_regs_*`` with each refusal and its fault info, and
+       ``gx_top_compress_*`` with the deferred-free region filled to its end
+   * - S9
+     - Pool pages move from one host to another after table-init. Their far
+       and compressed counts stay with the old owner, and the commits of the
+       moved pages take the new owner's counts below zero.
+     - Low
+     - With compression or a far reservation configured, table-init must be
+       run after every change of a pool range, and the counts are undefined
+       otherwise (*Configuration and table-init*).
+     - Planned: ``gx_top_compress_*`` with a pool range change followed by
+       table-init and a check of both hosts' counts
+   * - S10
+     - In one cycle a copy write of a compressing demotion fails and another
+       line is found not to fit. One rule aborted the slot and the other
+       restarted it, and whether the discarded error was logged was not said.
+     - Low
+     - The end of the attempt is taken first, the error is discarded as one
+       of the ended attempt, and it is logged as ``COPY`` (*Demotion into a
+       compressed frame*).
+     - Planned: ``gx_top_compress_*`` with a copy error and a line that does
+       not fit in the same cycle

@@ -345,15 +345,18 @@ Table line i lies on near channel ``i mod NN`` at address
 ``TABLE_BASE * 4096 + (i >> log2 NN) * 64``. The
 near and far free-frame stacks and the deferred-free queue keep lines in near
 memory at ``NEAR_STACK_BASE``, ``FAR_STACK_BASE`` and ``DFQ_BASE``, laid out
-the same way as the table. A list line holds 16 entries of 32 bits. A
-free-stack entry holds a frame number in bits [28:0]. A deferred-free entry
-holds the frame in bits [28:0], its tier in bit 29 and its epoch in bits
-[31:30].
+the same way as the table. A free-stack line holds 16 entries of 32 bits,
+each a frame number in bits [28:0]. In the RTL of this release a deferred-free
+line also holds 16 entries of 32 bits, each with the frame in bits [28:0], its
+tier in bit 29 and its epoch in bits [31:30]. From the release that builds
+compressed far pages, a deferred-free entry is 64 bits wide, eight to a line,
+whether or not you configure compression (see `Frame lists`_).
 
 You must keep frames out of the table and list regions, and keep the regions
-apart. Each free-stack region needs one line per 16 frames of its tier, and the
-deferred-free region one line per 16 frames of both tiers together
-(``ceil((NEAR_FRAMES + FAR_FRAMES) / 16)`` lines).
+apart. Each free-stack region needs one line per 16 frames of its tier. The
+deferred-free region needs ``ceil((NEAR_FRAMES + FAR_FRAMES) / 16)`` lines in
+this release, and ``ceil((NEAR_FRAMES + FAR_FRAMES + COMP_FRAMES) / 8)`` lines
+from the release that builds compressed far pages.
 
 An AXI response with ``SLVERR`` or ``DECERR`` is an error.
 
@@ -396,7 +399,9 @@ After reset, every extent is disabled, so every host request is answered with
    ``FAR_FRAMES``.
 2. Start table-init with ``CTRL.TABLE_INIT`` and wait for ``STATUS.INIT_DONE``.
    If ``POOL_PAGES`` exceeds ``FAR_FRAMES`` or 2^29, the block refuses, sets
-   ``STATUS.INIT_REFUSED`` and writes nothing. Table-init also empties the
+   ``STATUS.INIT_REFUSED`` and writes nothing. The release that builds
+   compressed far pages refuses by the rule of `Configuration and
+   table-init`_ instead. Table-init also empties the
    free-frame lists: near frames ``[0, NEAR_FRAMES)`` and far frames
    ``[POOL_PAGES, FAR_FRAMES)`` are free.
 3. Program each host's pool range, extents, weight, tracker limits and
@@ -890,9 +895,11 @@ and ``COMP_STACK_BASE`` and enable compression for each host with
 0 no page is ever compressed.
 
 The migration rules below were checked with the compressed runs of the
-migration model before any RTL was written. The decisions listed in the guide
-*Protocol models* (section *Decisions*) are part of these rules, and each of
-them appears below.
+migration model before any RTL was written, except the few rules that say the
+model does not cover them yet. The decisions listed in the guide *Protocol
+models* (section *Decisions*) are part of these rules, and each of them
+appears below, apart from the restart that waits for a free far frame, which
+`Far reservations`_ changes.
 
 Compressed frames
 ~~~~~~~~~~~~~~~~~
@@ -1035,7 +1042,8 @@ AXI error on one of its lines is handled like an error on any other list line.
 A deferred-free entry also names the kind of its frame. In the release that
 builds compressed far pages the entry is 64 bits wide, eight to a line, entry k
 in bits [64k+63:64k] of the line. This layout holds whether or not you
-configure compression.
+configure compression, and it replaces the 32-bit entry of `Memory channels`_,
+which the RTL of this release uses.
 
 .. list-table:: Deferred-free entry with compressed far pages
    :header-rows: 1
@@ -1081,7 +1089,10 @@ and with a larger one the guarantee of `Far reservations`_ does not hold.
 
 Table-init is refused, as described under `Configuration sequence`_, when
 ``POOL_PAGES`` exceeds 2^29, when ``COMP_FRAMES`` exceeds 2^29, or when
-``POOL_PAGES`` exceeds both ``FAR_FRAMES`` and ``COMP_FRAMES``. Otherwise it writes the table and empties the lists as follows.
+``POOL_PAGES`` exceeds both ``FAR_FRAMES`` and ``COMP_FRAMES``. The
+``TABLE_INIT`` fault then holds ``POOL_PAGES`` in info bits 29:0, as before,
+and sets info bit 32 when ``COMP_FRAMES`` exceeds 2^29. Otherwise table-init
+writes the table and empties the lists as follows.
 
 .. list-table:: Table-init with compressed far pages
    :header-rows: 1
@@ -1105,8 +1116,12 @@ its slots decode to, as an uncompressed frame holds whatever memory holds.
 Table-init sets ``HOST_NEAR_OCCUPANCY`` to 0 and loads ``HOST_FAR_OCCUPANCY``
 or ``HOST_COMP_OCCUPANCY``, whichever matches the frames that it gave, with the
 number of pages of the host's pool range below ``POOL_PAGES``. The other of
-the two is set to 0. A later change of a pool range does not change these
-counts.
+the two is set to 0. Only table-init loads these counts from the pool ranges,
+and every commit then counts for the page's owner of that time. If
+``COMP_FRAMES`` or any ``HOST_FAR_RESERVE`` is not 0, you must therefore run
+table-init after every change of a pool range, before the hosts' traffic
+starts again. The block does not check this, and without it the counts of the
+hosts involved are undefined.
 
 Demotion into a compressed frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1114,9 +1129,10 @@ Demotion into a compressed frame
 A demotion of a near page whose owner has ``HOST_COMP_CTRL.ENABLE`` set takes a
 compressed frame when one is free, and is then a compressing demotion. This
 holds for the policy engine's demotions and for ``DEMOTE`` alike. A demotion
-that finds no free compressed frame is a plain demotion from the start. A
-``PIN`` to far is always a plain demotion, because a pinned page is never
-compressed.
+that finds no free compressed frame is a plain demotion from the start, and
+it is requested only when the rule of `Far reservations`_ gives it a far
+frame. A ``PIN`` to far is always a plain demotion, because a pinned page is
+never compressed.
 
 Every line that a compressing demotion reads from the source passes the
 compressor on its way to the compressed frame. Host writes are not mirrored,
@@ -1146,17 +1162,25 @@ plain demotion:
    frame.
 3. Once no token of the ended attempt is queued and none of its copies is in
    flight, the compressed frame enters the deferred-free queue with the current
-   epoch. The slot takes a far frame under the rule of `Far reservations`_ and
-   waits while there is none for the owner. It then sets every line to
-   NOT_COPIED and copies the page again from line 0 as a plain demotion.
+   epoch. The slot takes a far frame under the rule of `Far reservations`_, or
+   claims a coming one and waits for its epoch. When the rule gives the owner
+   no far frame, free or coming, the slot aborts, the page stays near and a
+   ``DEMOTE`` completes ``FAILED``. Otherwise the slot sets every line to
+   NOT_COPIED and copies the page again from line 0 as a plain demotion. The
+   migration model does not cover the claim or the abort yet, since its
+   restart waits for a free far frame.
 
 A token of the ended attempt that is still in the bank pipeline at the restart
 is dropped later at the translation stage by its attempt number. Host writes
 between the end of the attempt and the restart go to the source and change no
 line state. A copy error of an ended attempt is discarded with its data and
-does not abort the slot. A copy error of a running compressing attempt aborts
-the slot as in a plain migration, the page stays near and the compressed frame
-enters the deferred-free queue.
+does not abort the slot, and it logs a ``COPY`` fault. A copy error of a
+running compressing attempt aborts the slot as in a plain migration, the page
+stays near and the compressed frame enters the deferred-free queue. When a
+copy error and the end of the attempt reach the engine in the same cycle, the
+end of the attempt is taken first, so the error is one of the ended attempt
+and the slot restarts. The restart copies every line again, so nothing that
+the failed copy wrote is kept.
 
 The engine sends the commit operation once every line is COPIED, and it has at
 most one commit operation in flight. At the translation stage, in the cycle in
@@ -1202,15 +1226,29 @@ line's copy once instead. The retry issues the copy read again without a token,
 because a token would be dropped while the line is in COPYING. A line has one
 retry, counted over its copy read and copy write errors together, and requests
 to the line, also writes that arrive after the first error, stay held through
-the retry. If the retry fails too, the engine writes a zero line to the
-destination line (a class write with every strobe), marks the line COPIED,
-answers every request held for the line until that write with ``MEM_ERROR``,
-logs a ``LINE_LOST`` fault, and sets ``STATUS.FATAL`` and its interrupt cause.
-The requests answered with errors include those translated after the second
-error. A request translated after the zero line is written is served at the
-destination, so a read then returns zeros. The page commits once every line is
-COPIED, so no request ever waits on a line that will not be copied. Every copy
-error also logs a ``COPY`` fault, as in a plain migration.
+the retry. If the retry fails too, the line is lost:
+
+* Every request held for the line, and every request translated to the line
+  later while it is in COPYING, is answered with ``MEM_ERROR`` without a memory
+  access.
+* The engine writes a zero line to the destination line (a class write with
+  every strobe), and writes it again after every error until it gets an OKAY
+  response. The destination frame can still hold another host's data, so the
+  line must never be served before the zero line is in it.
+* The line becomes COPIED only with that OKAY response. A request translated
+  after it is served at the destination and issues after the zero line has
+  completed, so a read then returns zeros.
+* A ``LINE_LOST`` fault is logged and the ``FATAL`` interrupt cause is raised
+  (see `Other units`_).
+
+The page commits once every line is COPIED, so no request ever waits on a line
+that will not be copied. A zero line that memory never accepts keeps its slot,
+and requests to its line keep getting ``MEM_ERROR``. Every copy error also logs
+a ``COPY`` fault, as in a plain migration, except that only the first error of
+a line's zero line write logs one. The migration model does not cover the
+repeated zero line write or the answers given before it completes yet, since
+it answers the held requests when the zero line is written and has no error on
+that write.
 
 The engine's operations reach the translation stage in order, so the commit
 passes it after every token that the engine sent before the commit. A dropped
@@ -1223,31 +1261,52 @@ A write to a compressed page that is not migrating cannot go to its frame. It
 parks in its remap bank like a miss that waits for an MSHR, and every later
 request of that host that passes the same bank waits behind it, in order. The
 bank asks the policy engine, the only unit that requests migrations, to expand
-the page. The engine moves the page as follows:
+the page. The engine chooses the destination when it takes the request, before
+the expansion waits for a slot, as follows:
 
 1. To near, when the owner has the headroom that a promotion needs (see
    `Policy engine`_).
 2. Otherwise to a far frame, when the rule of `Far reservations`_ gives the
-   owner one. A frame that the rule allows only by counting the deferred-free
-   queue makes the expansion wait for the epoch that releases it.
-3. Otherwise the write is answered with ``MEM_ERROR`` and does not change
+   owner one, free or coming. A coming frame makes the expansion wait for the
+   epoch that releases it.
+3. Otherwise, when the owner is below its near reservation (O + N < R, as in
+   the command checks of *Groix-MTC registers*) and a near frame can still
+   come for it, the expansion waits, and the engine tries steps 1 and 2 again
+   whenever a migration ends or an epoch releases frames. A near frame can
+   come while another host's move to near is in flight, while a demotion of a
+   near page is in flight, or while near frames wait in the deferred-free
+   queue.
+4. Otherwise the write is answered with ``MEM_ERROR`` and does not change
    memory, a ``CAPACITY`` fault is logged, the page stays compressed and the
    requests parked behind the write replay.
+
+The expansion counts in N or F of its owner from that choice on, and its
+frame, or its claim on a coming one, is its own from then. It then waits for a
+free migration slot, within ``HOST_SLOT_LIMIT`` of its owner. This wait ends,
+because every migration that holds a slot has its frame or waits only for an
+epoch to release one. A write that no frame can reach is therefore answered at
+once, also while every slot is busy.
 
 When the install of the expansion passes the bank, the parked write replays
 and follows the compressed-source rules above, so it starts its line's copy. A
 write that finds a migration of its page already requested waits for that
-migration's install and asks for no second one. An expansion needs neither
+migration's install and asks for no second one. If that migration ends without
+an install, because it is refused or because ``STATUS.FATAL`` keeps it from
+starting, the write asks for an expansion at that point, as if it had just
+parked. The migration model does not cover this yet, since it admits no write
+to a compressed page outside a migration out of it. An expansion needs neither
 ``CTRL.ENABLE`` nor ``POLICY_CTRL``, and it uses no migration budget. The
 engine takes expansions after software commands and ahead of every automatic
-move (cap demotions, swaps and promotions). An expansion waits for a free
-migration slot, within ``HOST_SLOT_LIMIT`` of its owner. While
-``STATUS.FATAL`` is set no expansion is requested, and the write is answered
-as in step 3.
+move (cap demotions, swaps and promotions). While ``STATUS.FATAL`` is set no
+expansion is requested, and the write is answered as in step 4.
 
 A ``PIN`` to far of a compressed page expands it into a far frame, since a
-pinned page is never compressed. A ``DEMOTE`` of a compressed page completes
-``DONE`` without a migration, as for any far page.
+pinned page is never compressed, and completes ``FAILED`` when the rule of
+`Far reservations`_ gives the owner no far frame. A ``DEMOTE`` of a compressed
+page completes ``DONE`` without a migration, as for any far page. Like every
+``DEMOTE`` that would be a plain demotion, it completes ``FAILED`` instead when
+that rule gives the owner no far frame, because the block learns the page's
+tier only from the migration.
 
 Far reservations
 ~~~~~~~~~~~~~~~~
@@ -1257,21 +1316,54 @@ out. Each host therefore has a far reservation (``HOST_FAR_RESERVE``), kept
 like the near one. For host h let F(h) be ``HOST_FAR_OCCUPANCY`` plus the
 migrations of h's pages to a far frame that are requested and not yet ended,
 and let U(g) be the part of ``HOST_FAR_RESERVE`` of host g not covered by F(g),
-or 0. A plain demotion, an expansion to far and a restart of host h take a far
-frame while F(h) is below h's far reservation, or while ``FREE_FAR`` exceeds
-the sum of U(g) over every other host g. Far frames in the deferred-free queue
-count as coming frames in this rule. A migration that the rule allows only by
-counting them waits for the epoch that releases them instead of failing. When
-the rule finds no far frame for h, free or coming, an expansion fails and a
-plain demotion or a restart waits.
+or 0. Far frames in the deferred-free queue that no migration has claimed are
+coming frames. A plain demotion, an expansion to far and a restart of host h
+get a far frame while F(h) is below h's far reservation, or while
+``FREE_FAR`` plus the coming frames exceeds the sum of U(g) over every other
+host g.
 
-A plain demotion never fails for lack of a far frame. It waits, also when it is
-a cap demotion after a quota cut, and it never takes a frame that another
-host's reservation holds. Only an expansion fails, with ``CAPACITY``. While
-the far reservations sum to at most ``FAR_FRAMES``, a host whose pool pages fit
-within its near and far reservations together never sees a ``CAPACITY``
-error, whatever the other hosts do. Compressed frames have no reservation, and
-a compressing demotion takes any free one.
+A migration that the rule allows takes a free far frame at once. When none is
+free, it claims one coming frame and waits for the epoch that releases it. The
+deferred-free queue hands its far frames to the claims in the order in which
+they were made, and a frame handed to a claim never counts in ``FREE_FAR``.
+One coming frame therefore never serves two migrations, and the test of every
+other host counts only the frames that are still unclaimed.
+
+The rule is applied when a plain demotion or an expansion is requested,
+before it takes or waits for a slot, and when a restart begins. No slot is
+therefore held by a migration that waits for a far frame that may never come.
+When the rule gives h no far frame, free or coming:
+
+* A plain demotion is not requested. A ``DEMOTE`` or a ``PIN`` to far completes
+  ``FAILED``, also for a page that is already far, and the policy engine holds
+  a cap demotion or a swap back, without a slot, and tries it again later.
+* A restart aborts its slot, and the page stays near.
+* An expansion goes on to step 3 of `Expansion on a write`_.
+
+In the release that builds compressed far pages this replaces, for far
+frames, the rule of `Migration`_ that a migration waits for a free frame of
+its tier and is not refused. No migration takes a far frame that another
+host's reservation holds, and only an expansion fails, with ``CAPACITY``.
+Compressed frames have no reservation, and a compressing demotion takes any
+free one. The migration model holds one host and no reservation, so it does
+not check this rule.
+
+A host whose pool pages fit within its near and far reservations together
+never sees a ``CAPACITY`` error, whatever the other hosts do, as long as three
+conditions hold, none of which the block checks:
+
+* The far reservations sum to at most ``FAR_FRAMES``.
+* ``STATUS.FATAL`` is clear. A table write-back error or a list line error
+  sets it and stops every expansion until reset.
+* Every near reservation that you raise is covered by free near frames or by
+  cap cuts of other hosts, and a host whose cap you cut below its near
+  occupancy keeps a far reservation of at least its pool pages less its new
+  cap until its occupancy has come down to the cap.
+
+Without the last condition the cap demotions of that host can wait without
+bound, although they hold no slot, and the near frames that they would free
+never reach the host whose reservation you raised. That host then gets
+``CAPACITY`` errors for its pages beyond its far reservation.
 
 The block counts each host's far frames and compressed frames at every commit,
 beside its near occupancy, in ``HOST_FAR_OCCUPANCY`` and
@@ -1348,10 +1440,14 @@ or line of a compressed migration. `Ordering`_ holds for everything else.
      - Nothing of the ended attempt marks a line COPIED or writes a frame that
        has been freed. Its tokens are dropped by attempt number, its read data
        is discarded, and the restart waits for its copy writes.
+   * - Copy error and end of a compressing attempt in the same cycle
+     - The end of the attempt is taken first. The error is discarded as one
+       of the ended attempt and logged as ``COPY``, and the slot restarts.
    * - Copy error of a compressed source and requests at the destination
      - Abort while no request has reached the destination. After that one
-       retry, then a zero line, error responses for the held requests of the
-       line, ``LINE_LOST`` and a commit.
+       retry, then error responses for every request to the line until a zero
+       line written again after each error has its OKAY response,
+       ``LINE_LOST`` and a commit.
    * - Abort of a compressed source and later writes
      - The writes wait in the bank and park for a new expansion of the page.
        Reads go to the compressed frame.
@@ -1360,8 +1456,13 @@ or line of a compressed migration. `Ordering`_ holds for everything else.
        the owner in that bank waits behind it, and they replay in arrival
        order after the install.
    * - Expansion that finds no frame
-     - The write gets ``MEM_ERROR`` and a ``CAPACITY`` fault. The requests
-       behind it replay, and each further write to the page asks again.
+     - The write gets ``MEM_ERROR`` and a ``CAPACITY`` fault at once, also
+       while every slot is busy. The requests behind it replay, and each
+       further write to the page asks again.
+   * - Write waiting for a requested migration of its page that ends without
+       an install
+     - The write asks for an expansion when the migration is refused or kept
+       from starting, as if it had just parked.
    * - Reuse of a compressed frame
      - A compressed frame freed by a commit (the source of a promotion or
        expansion) or by a restart or abort (the destination of a compressing
@@ -1399,5 +1500,7 @@ compressed page takes at most 4 cycles from its R beat to the host response.
        page's owner, tag 0.
      - Pool line, the pool page in bits 34:6 and the line in bits 5:0
 
-A ``LINE_LOST`` fault sets ``STATUS.FATAL`` and the ``FATAL`` interrupt cause,
-and no new migration starts after it.
+A ``LINE_LOST`` fault raises the ``FATAL`` interrupt cause, because a line of
+the page has been replaced by zeros, but it leaves ``STATUS.FATAL`` clear. The
+lost line leaves no table or list state wrong, so migrations and expansions of
+every host go on.

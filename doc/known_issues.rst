@@ -49,11 +49,23 @@ data corruption or hang.
        work, is specified but not in the RTL. The specification is the
        section *Compressed far pages* of the interface specification, with
        its registers in the section *Compressed far pages* of *Groix-MTC
-       registers*, and the review findings on it are rows 20 to 24 in the
-       section *Compressed far pages* of the design review. Its migration,
-       write-hold, commit and reclamation rules are model-checked ahead of
-       the RTL (``make model``, the compressed runs of the migration model),
-       and the guide *Protocol models* lists the decisions those runs fixed.
+       registers*, and the review findings on it are rows 20 to 24 and S1
+       to S10 in the section *Compressed far pages* of the design review. Its
+       migration, write-hold, commit and reclamation rules are model-checked
+       ahead of the RTL (``make model``, the compressed runs of the migration
+       model), and the guide *Protocol models* lists the decisions those runs
+       fixed. The fixes of rows S1, S2, S3 and S5 changed or added rules
+       that the migration model does not cover yet, and the model must gain
+       them. Its restart waits for a free far frame, where the specification
+       lets a restart claim a coming one or abort when the far reservations
+       give it none (S1, S5). It admits no write to a compressed page outside
+       a migration, so a write that asks for an expansion again after the
+       migration it waited for ended without an install is not checked (S2).
+       It answers the requests of a lost line when the zero line is written
+       and has no error on that write, where the specification answers them
+       at once and writes the zero line again after an error (S3). The
+       guide's list of decisions still gives the restart's wait for a free
+       far frame, and must be brought in line with the specification.
        The registers of the feature are unmapped in this release, and its
        directed tests are planned, not written. When the registers are
        built, the unmapped accesses of ``gx_top_regs_*`` at 0x0024 and at

@@ -454,6 +454,8 @@ one.
 Table-init is refused when ``POOL_PAGES`` exceeds ``FAR_FRAMES`` or 2^29
 (0x2000_0000). A refused table-init sets ``INIT_REFUSED`` in the same cycle
 as the write and logs a ``TABLE_INIT`` fault whose info is ``POOL_PAGES``.
+The release that builds compressed far pages refuses and fills the info by
+the rules of `Compressed far pages`_ below instead.
 Otherwise ``INIT_BUSY`` is set for the duration of the table writes, then
 ``INIT_DONE`` is set and the ``INIT_DONE`` interrupt cause is raised.
 
@@ -1066,11 +1068,13 @@ number, as in *Configuration*.
    * - ``HOST_FAR_OCCUPANCY.COUNT``
      - 29:0
      - Far frames held by the host's pages, not counting compressed frames.
-       Loaded by table-init and counted at each committed migration.
+       Loaded by table-init and counted at each committed migration. Run
+       table-init after a change of a pool range, or the count is undefined.
    * - ``HOST_COMP_OCCUPANCY.COUNT``
      - 29:0
      - Compressed frames held by the host's pages. Loaded by table-init and
-       counted at each committed migration.
+       counted at each committed migration. Run table-init after a change of
+       a pool range, or the count is undefined.
    * - ``HOST_COMP_CTRL.ENABLE``
      - 0
      - Demotions of the host's pages take a compressed frame when one is
@@ -1082,6 +1086,20 @@ number, as in *Configuration*.
 
 The fault log takes two more codes with this feature, 11 ``CAPACITY`` and 12
 ``LINE_LOST``, whose info the interface specification gives. A ``LINE_LOST``
-fault sets ``STATUS.FATAL`` and the ``FATAL`` interrupt cause. ``FREE_FAR``
-keeps counting plain far frames only, and ``DFQ_COUNT`` counts waiting frames
-of all three kinds.
+fault raises the ``FATAL`` interrupt cause and leaves ``STATUS.FATAL`` clear.
+``FREE_FAR`` keeps counting plain far frames only, and leaves out the frames
+that the deferred-free queue hands to waiting migrations. ``DFQ_COUNT`` counts
+waiting frames of all three kinds.
+
+Table-init is refused, and its ``TABLE_INIT`` fault filled, by the rules of
+*Configuration and table-init* in the interface specification. Info bit 32,
+which marks a refusal for ``COMP_FRAMES``, is ``FAULT_INFO_HI`` bit 0.
+
+The commands change in two ways. A ``DEMOTE`` that would be a plain demotion,
+or a ``PIN`` to far, completes ``FAILED`` at once when the far reservations
+give the owner no far frame, free or coming. This holds also for a page that
+is already far, because the block learns the page's tier only from the
+migration. A ``QUOTA`` that cuts a cap below the host's near occupancy is
+accepted as before, but its cap demotions can wait without bound when neither
+a far frame nor a compressed frame is given to them. *Far reservations* in the
+interface specification gives the conditions under which they end.

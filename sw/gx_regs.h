@@ -361,6 +361,28 @@
 #define GX_FAULT_CAPACITY 11u
 #define GX_FAULT_LINE_LOST 12u
 
+/* Refused table-init, FAULT_INFO_HI bit 0 (info bit 32) */
+#define GX_TABLE_INIT_INFO_HI_COMP_FRAMES_SHIFT 0u
+#define GX_TABLE_INIT_INFO_HI_COMP_FRAMES_MASK 0x00000001u
+
+/*
+ * Deferred-free entry of the release that builds compressed far pages, also
+ * with COMP_FRAMES at 0. The RTL of this release uses 32-bit entries, 16 to
+ * a line.
+ */
+#define GX_DFQ_ENTRY_BYTES 8u
+#define GX_DFQ_ENTRIES_PER_LINE 8u
+#define GX_DFQ_ENTRY_FRAME_SHIFT 0u
+#define GX_DFQ_ENTRY_FRAME_MASK 0x000000001FFFFFFFull
+#define GX_DFQ_ENTRY_TIER_SHIFT 29u
+#define GX_DFQ_ENTRY_TIER_MASK 0x0000000020000000ull
+#define GX_DFQ_ENTRY_COMPRESSED_SHIFT 30u
+#define GX_DFQ_ENTRY_COMPRESSED_MASK 0x0000000040000000ull
+#define GX_DFQ_ENTRY_EPOCH_SHIFT 32u
+#define GX_DFQ_ENTRY_EPOCH_MASK 0x0000000300000000ull
+#define GX_DFQ_REGION_LINES(near, far, comp) \
+    (((near) + (far) + (comp) + GX_DFQ_ENTRIES_PER_LINE - 1u) / GX_DFQ_ENTRIES_PER_LINE)
+
 /* Compressed frame and slot layout in memory */
 #define GX_COMP_FRAME_BYTES 2048u
 #define GX_COMP_SLOT_BYTES 32u
