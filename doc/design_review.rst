@@ -463,3 +463,233 @@ pipeline model, before their RTL was written.
        weighted round robin keeps its pointer and turn.
      - ``gx_remap_tb`` (turn unchanged over every grant in place of a held
        host)
+
+Compressed far pages
+--------------------
+
+The RTL of this release does not implement compressed far pages yet, and until
+it does their registers are unmapped, so an access to one gets ``pslverr``, a
+write to it is ignored and a read of it returns 0. The feature was reviewed
+before its specification was written, by working cases through its meeting
+with the migration protocol, the epochs, the policy and the response path
+(rows 20 to 24). Each fix is part of
+*Compressed far pages* in the interface specification. The rumur runs named
+below exist and are described in the guide *Protocol models*. Every test marked
+as planned is not written yet.
+
+.. list-table:: Review findings on compressed far pages
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 20
+     - A page is read while a plain demotion copies it, so the translation
+       stage sets its accessed bit (bit 30) in the mask-written access array.
+       The commit leaves the bit set, the far entry then reads as compressed,
+       and later reads return half-lines of another page. A scanner visit
+       that cleared bit 30 in far entries would turn compressed pages into
+       plain ones in the same way.
+     - High
+     - Bit 30 is an accessed bit only in near entries. The translation stage
+       sets it and the scanner tests and clears it only there, and every
+       commit writes it with the new frame, set for a compressed destination
+       and clear otherwise (*Remap entries of compressed pages*).
+     - Planned: ``gx_top_compress_*`` with reads during a plain demotion,
+       reads and a write after its commit, and a scanner sweep over table
+       lines that hold compressed entries
+   * - 21
+     - A compressing demotion has every line COPIED and sends its commit. A
+       write to line 9, granted just before the commit, goes to the source
+       and returns line 9 to NOT_COPIED. The commit then applies, and the
+       write is lost with the near frame.
+     - High
+     - The commit checks again at the translation stage, in the cycle in
+       which it applies, that every line is COPIED with no return pending.
+       Otherwise it is cancelled and sent again (*Demotion into a compressed
+       frame*).
+     - Migration model, compressing run (``make -C model
+       migrate_compress``). Planned: ``gx_top_compress_*`` with writes to a
+       copied line in the cycles around the commit
+   * - 22
+     - A promotion of a compressed page is running. A write to NOT_COPIED line
+       12 starts that line's copy and completes at the destination, and then
+       the engine's own token for line 12 copies the old line over the write.
+       Tokens of a compressing attempt that has ended can land after the
+       restart in the same way.
+     - High
+     - A token whose line is not NOT_COPIED at the translation stage is
+       dropped and reported done. Tokens and copy completions carry the
+       attempt number, and the restart waits until the ended attempt's tokens
+       and copies have drained and discards their read data (*Migration out
+       of a compressed frame*, *Demotion into a compressed frame*).
+     - Migration model, compressed-source and compressing runs (``make -C
+       model migrate_expand``, ``make -C model migrate_compress``).
+       Planned: ``gx_top_compress_*`` with both races
+   * - 23
+     - A read waits at the destination for a COPYING line of a compressed
+       source, and the copy fails. An abort can neither send the read back to
+       the source nor ever release it, so the owner's queue and the epoch
+       advance stop, and with them every host's migrations.
+     - High
+     - A copy error aborts the slot only while no request has been
+       translated to the destination. After that the line's copy is retried
+       once, and a second error writes a zero line, answers the held requests
+       of the line with ``MEM_ERROR``, commits the page, logs ``LINE_LOST``
+       and sets the fatal status (*Migration out of a compressed frame*).
+     - Migration model, compressed-source run (``make -C model
+       migrate_expand``). Planned: ``gx_top_compress_*`` with errors injected
+       on copy reads from compressed frames while reads and writes are held
+       at the destination
+   * - 24
+     - With a decode stage of its own, a read of a compressed page would take
+       6 to 7 cycles from its R beat to the host response, against the 4
+       allowed for every remap-cache hit.
+     - Medium
+     - The decode, one layer of 64-bit adds of base and sign-extended delta
+       and a select by code, is folded into a stage that the R path already
+       has and timed there (*Other units* under *Compressed far pages*).
+     - Planned: ``gx_top_latency_*`` reading compressed pages, and ``make
+       synth`` timing of the decode stage
+
+The specification was then reviewed by one reviewer who had only the
+requirements and the changed specification, and every row below is a fault
+that the reviewer showed with a sequence of steps.
+
+.. list-table:: Review findings on the compressed far pages specification
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Host h holds every far frame in its unused far reservation. Host g,
+       without compression, issues 16 ``DEMOTE`` commands, and each demotion
+       waits in a slot for a far frame that never comes. h then writes a
+       compressed page, its expansion waits for a slot that is never
+       released, and every later request of h in that bank waits with it.
+     - High
+     - The far rule is applied when a migration is requested, before it takes
+       a slot. A plain demotion that gets no far frame, free or coming, is not
+       requested and its ``DEMOTE`` or ``PIN`` completes ``FAILED``, and a
+       restart that gets none aborts. An expansion chooses its destination
+       before it waits for a slot, so a write that no frame can reach is
+       answered at once (*Far reservations*, *Expansion on a write*,
+       *Demotion into a compressed frame*).
+     - Planned: ``gx_top_compress_*`` with every slot asked for by demotions
+       that get no far frame and a write of the reserved host, and the
+       restart's abort in the migration model
+   * - S2
+     - A ``PIN`` to far of compressed page P is accepted while no far frame can
+       be given to its owner. A write of P parks behind that migration, which
+       is then refused, so the write never replays and its host's bank stops.
+       A promotion kept from starting by the fatal status does the same.
+     - Medium
+     - A write that waits for a migration of its page that ends without an
+       install asks for an expansion at that point, as if it had just parked
+       (*Expansion on a write*).
+     - Planned: ``gx_top_compress_*`` with a write behind a refused ``PIN``
+       to far, and the case in the migration model
+   * - S3
+     - A compressed page is promoted into a near frame that still holds
+       another host's data. A line's copy fails twice, and the zero line write
+       then gets ``SLVERR``. The line is marked COPIED all the same, the page
+       commits, and a later read of the line returns the other host's data.
+     - Medium
+     - Requests to a lost line are answered with ``MEM_ERROR`` without a
+       memory access. The zero line is written again after every error, and
+       the line becomes COPIED only with its OKAY response (*Migration out of
+       a compressed frame*).
+     - Planned: ``gx_top_compress_*`` with errors on the zero line write
+       while the line is read, and the case in the migration model
+   * - S4
+     - Host h, whose pages fit its reservations, writes a compressed page
+       while another host's move to near is in flight, or while h's reserved
+       near frame waits in the deferred-free queue. The promotion headroom is
+       short for that moment, the far frames are reserved for others, and the
+       write fails with ``CAPACITY``.
+     - Medium
+     - An expansion of a host below its near reservation waits and tries
+       again while a near frame can still come for it, and fails only when
+       none can (*Expansion on a write*, step 3).
+     - Planned: ``gx_top_compress_*`` with writes of the reserved host during
+       another host's promotion and during a deferred near frame's epoch
+   * - S5
+     - Host h expands a page into a far frame that waits in the deferred-free
+       queue, which leaves h no unused far reservation. Host k's demotion then
+       counts the same frame under the test for other hosts, and both wait for
+       the one frame that the epoch releases.
+     - Medium
+     - A migration that the far rule allows takes a free far frame at once or
+       claims one coming frame. The deferred-free queue hands far frames to
+       the claims in order, and the other hosts' test counts only unclaimed
+       frames (*Far reservations*).
+     - Planned: ``gx_top_compress_*`` with two hosts waiting for one coming
+       far frame
+   * - S6
+     - Software cuts the cap of host h, which has no far reservation and no
+       compression, and raises the near reservation of host g, which holds
+       every far frame in reserve. h's cap demotions never get a far frame, g
+       never reaches its near reservation, and g gets ``CAPACITY`` errors
+       although its pages fit its reservations.
+     - Medium
+     - The guarantee of *Far reservations* names its conditions. A host whose
+       cap is cut keeps a far reservation of at least its pool pages less its
+       new cap until the cut has taken effect, and a raised near reservation
+       is covered by free frames or cap cuts. Cap demotions that wait hold no
+       slot, and the command rules under *Compressed far pages* in *Groix-MTC
+       registers* say that they can wait without bound.
+     - Planned: ``gx_top_compress_*`` with a cap cut that meets the condition
+       and one that does not
+   * - S7
+     - A lost line of one host's page set the fatal status, which stops every
+       expansion, so every other host's writes to compressed pages failed
+       with ``CAPACITY`` until reset.
+     - Medium
+     - ``LINE_LOST`` raises the ``FATAL`` interrupt cause and leaves
+       ``STATUS.FATAL`` clear, which changes the fix of row 23. The guarantee
+       names table write-back and list line errors as its exception (*Other
+       units*, *Far reservations*).
+     - Planned: ``gx_top_compress_*`` with a lost line of one host while
+       another host expands pages
+   * - S8
+     - *Memory channels* gave the deferred-free entry as 32 bits, 16 to a
+       line, while *Frame lists* gives 64 bits, eight to a line, for the
+       release that builds compression. A region sized by the first overflows
+       into the next region once that release is built. The table-init
+       refusal rule of ``STATUS`` was stale too, and a refusal for
+       ``COMP_FRAMES`` could not be told from the fault.
+     - Low, High once built
+     - *Memory channels* gives both entry layouts and region sizes by release,
+       the refusal paragraph of ``STATUS`` points to *Compressed far pages*
+       in *Groix-MTC registers*, info bit 32 of ``TABLE_INIT`` marks a
+       ``COMP_FRAMES`` refusal, and ``sw/gx_regs.h`` gives the 64-bit entry
+       and the region size.
+     - Planned: ``gx_top_regs_*`` with each refusal and its fault info, and
+       ``gx_top_compress_*`` with the deferred-free region filled to its end
+   * - S9
+     - Pool pages move from one host to another after table-init. Their far
+       and compressed counts stay with the old owner, and the commits of the
+       moved pages take the new owner's counts below zero.
+     - Low
+     - With compression or a far reservation configured, table-init must be
+       run after every change of a pool range, and the counts are undefined
+       otherwise (*Configuration and table-init*).
+     - Planned: ``gx_top_compress_*`` with a pool range change followed by
+       table-init and a check of both hosts' counts
+   * - S10
+     - In one cycle a copy write of a compressing demotion fails and another
+       line is found not to fit. One rule aborted the slot and the other
+       restarted it, and whether the discarded error was logged was not said.
+     - Low
+     - The end of the attempt is taken first, the error is discarded as one
+       of the ended attempt, and it is logged as ``COPY`` (*Demotion into a
+       compressed frame*).
+     - Planned: ``gx_top_compress_*`` with a copy error and a line that does
+       not fit in the same cycle
