@@ -216,6 +216,29 @@ and the hazard check orders the rest, so a sub-queue that alternates reads and
 writes issues one entry per cycle. A sub-queue can then lose two entries in
 one cycle, and it returns the second credit a cycle later.
 
+Each sub-queue keeps its head, the entry behind it and one prefetched entry in
+registers, with the 12-bit line folds of the first two, so that the head logic
+reads them without a RAM in the path. The remaining ``xq_depth`` - 3 entries,
+the body, are kept in a RAM shared by the sub-queues of one bank on the
+channel. Every host owns a partition of the next power of two above the body
+size, and a word is addressed by the host number followed by the body index.
+Each issue stage can pop one entry per cycle, so a bank serves at most two
+reads per cycle, and it keeps two copies of its RAM that every append writes
+alike. Each copy is read for one stage, at an address formed from the stage's
+registered sub-queue and the body read index of that sub-queue, so the pop
+drives only the read enable.
+
+A pop reads the oldest body entry in the same cycle, and the data is placed in
+the first free register in the next cycle. When the prefetch register is empty
+at that point, the data goes directly into the entry behind the head, or into
+the head after a second pop. When both stages pop the same sub-queue, the
+stage at the head reads the oldest body entry and the stage behind it the one
+after. The entry behind the head is then missing for one cycle. An append is
+placed in a register only when the body is empty after the reads of its cycle,
+and is written to the RAM otherwise, so the entries keep their order and a RAM
+word is never read in the cycle that it is written. An append to an empty
+sub-queue is at the head in the next cycle, as with registers alone.
+
 Each bank counts the sub-queue credits of every host, shared by the channels,
 with one spare credit above ``xq_depth``. A read or a copy token takes one
 credit and a write two, because the translation stage may split it into two
@@ -947,6 +970,10 @@ the sizes of the large build:
      - 64 or 32 x 512
      - 1P
      - One line is written or read per RAM and cycle.
+   * - Sub-queue bodies, two per channel and bank
+     - 128 x 74
+     - 1R1W
+     - An append is stored in the cycle that a pop reads an earlier entry.
 
 A tracker completion that the egress holds off keeps its data in the register
 that also carries bypassed read data.
@@ -954,6 +981,9 @@ The two host port buffers take 34 register-file macros of 128 x 64 bits per
 host (18 for write data, 16 for read data), 272 in the large build. The egress
 response queue (256 words of 11 bits per host) stays in flops, because it takes
 two writes a cycle and holds fewer than 4,096 bits.
+The sub-queue bodies take four macros of 128 x 64 bits per bank, 16 per
+channel and 64 in the large build. The bodies of the small build (32 words)
+and of the layout build (2 words) stay in flops.
 
 Free frames
 -----------

@@ -1,4 +1,5 @@
 rtl/gx_chan_subq.sv
+rtl/gx_chan_subq_bank.sv
 rtl/gx_chan_wdrr.sv
 rtl/gx_share_limiter.sv
 rtl/gx_chan_select.sv

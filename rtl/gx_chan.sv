@@ -227,29 +227,31 @@ module gx_chan
     end
   end
 
-  // Keep one sub-queue per bank and host
+  // Keep the sub-queues of each bank
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    for (genvar h = 0; h < HOSTS; h++) begin : g_host
-      localparam int unsigned Q = b * HOSTS + h;
-
-      gx_chan_subq #(
-          .DEPTH (CFG.xq_depth),
-          .HASH_W(HASH_W)
-      ) u_subq (
-          .clk(clk),
-          .rst_n(rst_n),
-          .push(xq_valid[b] && xq[b].host == GX_HOST_W'(h)),
-          .push_data(xq[b]),
-          .pop(queue_pop[Q]),
-          .pop_next(queue_pop_next[Q]),
-          .head_valid(head_valid[Q]),
-          .head(head[Q]),
-          .head_hash(head_hash[Q]),
-          .next_valid(next_valid[Q]),
-          .next(next[Q]),
-          .next_hash(next_hash[Q])
-      );
-    end
+    gx_chan_subq_bank #(
+        .CFG   (CFG),
+        .HASH_W(HASH_W)
+    ) u_subq (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push(xq_valid[b]),
+        .push_data(xq[b]),
+        .pop(queue_pop[b*HOSTS+:HOSTS]),
+        .pop_next(queue_pop_next[b*HOSTS+:HOSTS]),
+        .read_valid(read_valid),
+        .read_onehot(read_onehot[b*HOSTS+:HOSTS]),
+        .read_position(read_position),
+        .write_valid(write_valid),
+        .write_onehot(write_onehot[b*HOSTS+:HOSTS]),
+        .write_position(write_position),
+        .head_valid(head_valid[b*HOSTS+:HOSTS]),
+        .head(head[b*HOSTS+:HOSTS]),
+        .head_hash(head_hash[b*HOSTS+:HOSTS]),
+        .next_valid(next_valid[b*HOSTS+:HOSTS]),
+        .next(next[b*HOSTS+:HOSTS]),
+        .next_hash(next_hash[b*HOSTS+:HOSTS])
+    );
   end
 
   // Track head status

@@ -1,0 +1,2 @@
+-f dv/unit/chan/tb_chan_common.f
+dv/unit/chan/tb_chan_subq.sv
