@@ -141,6 +141,8 @@ module gx_chan_subq_bank
     end
 
     // Keep two copies written alike, one per read port
+    // Every append writes its word, also when it goes to a register, so that
+    // the pops stay off the write enable. That word is free and unread then.
     for (genvar copy = 0; copy < 2; copy++) begin : g_copy
       gx_ram_1r1w #(
           .WIDTH($bits(gx_xreq_t)),
@@ -150,7 +152,7 @@ module gx_chan_subq_bank
           .read_enable(port_enable[copy]),
           .read_address(port_address[copy]),
           .read_data(port_data[copy]),
-          .write_enable(store != '0),
+          .write_enable(push),
           .write_address(store_address),
           .write_data(push_data)
       );
@@ -173,25 +175,31 @@ module gx_chan_subq_bank
 
   for (genvar port = 0; port < 2; port++) begin : g_port_checks
     logic [HOSTS-1:0] owner;
+    logic owner_one;
+    int unsigned owner_host;
+    logic [ADDRESS_W-1:0] index_part;
 
     assign owner = (port == READ_PORT) ? read_here : write_here;
+    assign owner_one = $onehot(owner);
+    assign owner_host = $clog2(owner);
+    assign index_part = port_address[port] & ADDRESS_W'((1 << PART_W) - 1);
 
     a_read_in_partition :
-    assert property (@(posedge clk) disable iff (!rst_n) port_enable[port] |-> $onehot(
-        owner
-    ) && port_address[port] >> PART_W == ADDRESS_W'($clog2(
-        owner
-    )) && 32'(port_address[port] & ADDRESS_W'((1 << PART_W) - 1)) < BODY);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      port_enable[port] |-> owner_one && 32'(port_address[port] >> PART_W) == owner_host
+        && 32'(index_part) < BODY);
 
     a_no_read_of_store :
     assert property (@(posedge clk) disable iff (!rst_n)
-      port_enable[port] && store != '0 |-> port_address[port] != store_address);
+      port_enable[port] && push |-> port_address[port] != store_address);
   end
 
-  a_store_in_partition :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    store != '0 |-> store_address >> PART_W == ADDRESS_W'(push_data.host)
-      && 32'(store_address & ADDRESS_W'((1 << PART_W) - 1)) < BODY);
+  if (BODY > 0) begin : g_body_checks
+    a_store_in_partition :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      push |-> store_address >> PART_W == ADDRESS_W'(push_data.host)
+        && 32'(store_address & ADDRESS_W'((1 << PART_W) - 1)) < BODY);
+  end
 
   a_both_ports_on_double_pop :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,0 +1,2 @@
+-f dv/macros/macros.f
+-f dv/unit/chan/tb_chan_subq.f
