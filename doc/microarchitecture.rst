@@ -233,11 +233,13 @@ the first free register in the next cycle. When the prefetch register is empty
 at that point, the data goes directly into the entry behind the head, or into
 the head after a second pop. When both stages pop the same sub-queue, the
 stage at the head reads the oldest body entry and the stage behind it the one
-after. The entry behind the head is then missing for one cycle. An append is
-placed in a register only when the body is empty after the reads of its cycle,
-and is written to the RAM otherwise, so the entries keep their order and a RAM
-word is never read in the cycle that it is written. An append to an empty
-sub-queue is at the head in the next cycle, as with registers alone.
+after. The entry behind the head is then missing for one cycle. An append
+goes to a register only when the body is empty after the reads of its cycle
+and a register is free, and joins the body otherwise, so the entries keep
+their order. Every append writes the next free word of its partition, also
+when it goes to a register, so that the pops do not drive the write enable.
+That word is never read in the same cycle. An append to an empty sub-queue is
+at the head in the next cycle, as with registers alone.
 
 Each bank counts the sub-queue credits of every host, shared by the channels,
 with one spare credit above ``xq_depth``. A read or a copy token takes one
