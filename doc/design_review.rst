@@ -464,6 +464,49 @@ pipeline model, before their RTL was written.
      - ``gx_remap_tb`` (turn unchanged over every grant in place of a held
        host)
 
+Sub-queue storage and migration requests
+----------------------------------------
+
+A code review of the changes made after release 1.0 found the two faults
+below in the RTL. Both are fixed in the RTL of release 1.1.
+
+.. list-table:: Code review findings after release 1.0
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - Each channel kept its 32 sub-queues of 14 entries in flops, 502,163
+       cells and 133,440 registers of the large build. The bank's sub-queue
+       credits are shared by the channels, so a bank and host hold at most
+       ``xq_depth`` entries over all channels, and at most a quarter of that
+       storage was ever in use.
+     - Medium
+     - The bodies of the sub-queues of one channel and bank sit in two
+       two-port RAMs written alike, one read port per issue stage,
+       partitioned by host. Head, next and one prefetch entry stay in flops,
+       the read addresses come from registers and the pops drive only the
+       read enables (*Translated sub-queues* in the microarchitecture).
+     - ``gx_chan_subq_tb``, ``gx_chan_subq_macro_tb`` (against a reference
+       queue at eight depth and host counts), the channel benches, the
+       latency, throughput, isolation, alone-then-all and sixteen-slot tests
+   * - Q2
+     - A migration request that found all 16 slots held, one of them still
+       draining the host writes held for its copy, was refused and its
+       command completed ``FAILED``, although the policy engine and software
+       already counted that migration as ended.
+     - Medium
+     - A request that finds no slot free while any slot drains waits in the
+       request register for the drain. Only a request that finds every slot
+       running a copy is refused (*Migration* in the interface
+       specification).
+     - ``migrate_large``, ``migrate_small``, ``gx_top_drain_wait_large``,
+       ``gx_top_drain_wait_small``
+
 Compressed far pages
 --------------------
 
