@@ -264,25 +264,33 @@ data corruption or hang.
        cycle, so a page should take 512 cycles at share 512 and 128 at 2048.
        ``copy_rate_large`` (``make test``) measures 512.0 and 128.0 cycles a
        page, and ``gx_top_slots16_small`` 510 and 128 on its far channel, so
-       both pass. ``gx_top_slots16_large`` measures 511 to 513 cycles a page at 512
-       and 131 to 135 at 2048 on its two far channels while its eight pins
-       run, with sub-queues of 14 entries (152 to 156 at 2048 with 8). Its
-       pins are pages of one host whose table entries sit in one bank, so the
-       tokens of both far channels draw on that host's sub-queue credits in
-       the bank (*Translated sub-queues* in the microarchitecture). With 8
-       credits a token's hold of at least 9 cycles capped each channel at
-       about 0.44 lines per cycle. With 14 that cap is gone, and what is left
-       at 2048 is that a sub-queue moves at most one token every two cycles
-       into the copy-read queue, because the entry behind a token in the issue
-       stage is never picked. That pick was not changed in this version. At 512
-       a probe of the run found no cycle between the first and the last page
-       in which the limiter allowed a copy read and none was waiting. The test
-       counts reads only in the cycles with all eight commands in flight,
-       which leave out the 18 cycles of each command push, and there it counts
-       598 reads where 599.25 are expected, just outside the one read that
-       the check allows. From the first to the last copy read the run makes
-       768 reads in 6,137 cycles on each far channel, within the share. The
-       test stays in ``dv/tests.list`` marked as a known issue.
+       both pass. ``gx_top_slots16_large`` measures 511 to 513 cycles a page
+       at 512 and 131 to 135 at 2048 on its two far channels while its eight
+       pins run, with sub-queues of 14 entries (152 to 156 at 2048 with 8,
+       where the host ran out of sub-queue credits). These are the best
+       figures after two attempts, and the target stays missed. A channel
+       issues at most one class read every two cycles, because one class read
+       per direction waits for acceptance at a time, and at 2048 that is
+       exactly the share, so a cycle without a token in the copy-read queue
+       is never made up. The pins are pages of one host whose table entries
+       sit in one bank for long stretches, and that bank passes one migration
+       operation per cycle for both far channels, so it must send a token in
+       every cycle. A probe of the 2048 run counted 1,334 tokens sent in 1,400
+       cycles; in 95 cycles a slot had a token to send and none was sent, 31
+       of them for an install or a commit and 64 in which the bank was not
+       ready for the host. The fix would let the bank pass a token beside an
+       install or a commit, or take the host's token in a cycle it is not
+       ready for another operation; neither is in this version. A pick of the
+       token behind a token in the read issue stage was tried as the second
+       attempt and was not kept: it left the figures at 2048 unchanged (134
+       and 131 cycles), and the isolation test's victim latency moved by
+       several points either way between seeds. At 512 the test counts reads
+       only in the cycles with all eight commands in flight, which leave out
+       the 18 cycles of each command push, and there it counts 598 reads where
+       599.25 are expected, just outside the one read that the check allows.
+       From the first to the last copy read the run makes 768 reads in 6,137
+       cycles on each far channel, within the share. The test stays in
+       ``dv/tests.list`` marked as a known issue.
    * - Request of a host whose running migrations reach its slot limit
      - Limitation
      - A migration request of a host that already runs ``HOST_SLOT_LIMIT``
