@@ -924,6 +924,97 @@ The class keeps 16 trackers per channel for copies, for reads and writes
 together. They cover the default share at the far round trip. Copies above
 them take trackers from the shared pool, as described in *Channel*.
 
+Line compressor and decompressor
+--------------------------------
+
+The line compressor (``gx_comp_encode``) sits in the copy path of a
+compressing demotion, between the output stage of the copy buffer and the
+write port of the far channel. It takes one line per cycle and gives the slot
+of each line, in order, three cycles later. The code is chosen as *Line codes*
+of the interface guide specifies. The unit is not yet connected in any build.
+
+.. list-table:: Line compressor ports
+   :header-rows: 1
+   :widths: 22 10 18 50
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock, and reset that is asserted low
+   * - ``in_valid``
+     - in
+     - 1
+     - A line is offered
+   * - ``in_ready``
+     - out
+     - 1
+     - The line is taken in this cycle
+   * - ``in_line``
+     - in
+     - ``GX_DATA_W`` (512)
+     - The whole line, with 64-bit word i in bits ``[64i+63:64i]``
+   * - ``in_side``
+     - in
+     - ``SIDE_W``
+     - Sideband of the line (for example slot, line number and attempt), which
+       is passed through unchanged
+   * - ``out_valid``
+     - out
+     - 1
+     - A slot is offered
+   * - ``out_ready``
+     - in
+     - 1
+     - The slot is taken in this cycle
+   * - ``out_fits``
+     - out
+     - 1
+     - Some code fits the line
+   * - ``out_code``
+     - out
+     - 4
+     - The code of the slot (0 to 4), for status counts
+   * - ``out_slot``
+     - out
+     - 256
+     - The slot, with the code in bits 255:252 and every unused payload bit 0
+   * - ``out_side``
+     - out
+     - ``SIDE_W``
+     - ``in_side`` of the line
+
+When no code fits the line, ``out_fits`` is low and ``out_code`` and
+``out_slot`` are 0. The copy path must then end the attempt instead of writing
+the slot.
+
+The pipeline has three register stages, and every output is driven by the
+last one:
+
+.. list-table:: Line compressor stages
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work registered at its end
+   * - 1
+     - The line, the zero and repeat checks, and for each base-delta code the
+       words that fit the zero base (M) and the base B
+   * - 2
+     - For each base-delta code every word less its base (B, or 0 where M is
+       set), its delta and whether the code fits
+   * - 3
+     - The lowest code that fits, the slot, the code and the fit flag
+
+A stage takes the line of the stage before it when it is empty or when its own
+line moves on in the same cycle, so the unit takes one line every cycle while
+``out_ready`` is high, and it holds up to three lines while ``out_ready`` is
+low. ``in_ready`` therefore depends on ``out_ready`` in the same cycle, through
+a gate per stage. The valid flags are reset, and the data registers are not.
+
 RAMs
 ----
 
