@@ -952,7 +952,7 @@ of the interface guide specifies. The unit is not yet connected in any build.
    * - ``in_ready``
      - out
      - 1
-     - The line is taken in this cycle
+     - The unit takes the offered line in this cycle
    * - ``in_line``
      - in
      - ``GX_DATA_W`` (512)
@@ -969,7 +969,7 @@ of the interface guide specifies. The unit is not yet connected in any build.
    * - ``out_ready``
      - in
      - 1
-     - The slot is taken in this cycle
+     - The far write takes the offered slot in this cycle
    * - ``out_fits``
      - out
      - 1
@@ -1002,10 +1002,10 @@ last one:
      - Work registered at its end
    * - 1
      - The line, the zero and repeat checks, and for each base-delta code the
-       words that fit the zero base (M) and the base B
+       words that fit the zero base (M)
    * - 2
-     - For each base-delta code every word less its base (B, or 0 where M is
-       set), its delta and whether the code fits
+     - For each base-delta code the base B, the delta of every word and
+       whether the code fits
    * - 3
      - The lowest code that fits, the slot, the code and the fit flag
 
@@ -1014,6 +1014,19 @@ line moves on in the same cycle, so the unit takes one line every cycle while
 ``out_ready`` is high, and it holds up to three lines while ``out_ready`` is
 low. ``in_ready`` therefore depends on ``out_ready`` in the same cycle, through
 a gate per stage. The valid flags are reset, and the data registers are not.
+
+Stage 2 does not subtract B from each word with a carry chain, which missed
+the clock by 212 ps. The bits of a difference above its delta must all be 0 or
+all be 1, and each bit of such a sum is compared with the carry that the bit
+below would have to give, which takes a few gates for any width. Only the delta
+itself is a subtraction, of 8 or 16 bits. An assertion checks this test
+against a plain subtraction in every cycle of simulation.
+
+By ``make synth SYNTH_TOP=gx_comp_encode SYNTH_FILES=rtl/gx_comp_encode.f``
+the unit takes 13,835 cells, 1,367 of them registers, and 1,465 um2, and it
+meets the 2.5 ns clock at the slow corner by the layout estimate. Synthesis
+trades the spare time for area, so the slack that it reports is small (2 ps),
+and 134 ps remain on the netlist before buffering.
 
 RAMs
 ----
