@@ -924,6 +924,59 @@ The class keeps 16 trackers per channel for copies, for reads and writes
 together. They cover the default share at the far round trip. Copies above
 them take trackers from the shared pool, as described in *Channel*.
 
+Line compressor and decompressor
+--------------------------------
+
+Decompressor
+~~~~~~~~~~~~
+
+``gx_comp_decode`` turns the slot of a compressed line into the 64-byte line
+(*Line codes* in the interface specification). It is combinational and has no
+clock, so it sits in the stage of the far channel's R path that starts at the
+registered R beat and ends at the tracker buffer and the copy buffer. That
+stage holds little other logic, which is what lets a read of a compressed page
+meet the four-cycle response path.
+
+.. list-table:: Decompressor ports
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``beat``
+     - in
+     - 512
+     - The registered R beat
+   * - ``half``
+     - in
+     - 1
+     - Line number L mod 2. The slot is bits 255:0 of the beat when clear
+       and bits 511:256 when set.
+   * - ``compressed``
+     - in
+     - 1
+     - Set when the beat comes from a compressed frame. When clear, ``line``
+       is the beat unchanged and ``half`` is ignored.
+   * - ``line``
+     - out
+     - 512
+     - The decoded line, 64-bit word i in bits [64i+63:64i]
+
+The unit takes the whole beat and the half rather than the slot, and it
+passes an uncompressed beat through, because the stage needs that choice
+anyway. Inside the unit the pass-through is one more input of the final
+select by code, where a mux behind the unit would add a level. ``half`` and
+``compressed`` must come from registers of the same stage as the beat, looked
+up by the R ID when the beat is registered, because they select 512 bits each.
+
+The decoder reads every code from the same slot in parallel. Each base-delta
+code has its own adders, one per word, of the base or zero (by the word's mask
+bit) and the sign-extended delta. A select by code then picks the line, and
+codes 5 to 15 give a zero line like ``ZERO``. Payload bits that no field of the
+code names do not reach the output.
+
 RAMs
 ----
 
