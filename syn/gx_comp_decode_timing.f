@@ -1,0 +1,3 @@
+rtl/gx_pkg.sv
+rtl/gx_comp_decode.sv
+syn/gx_comp_decode_timing.sv
