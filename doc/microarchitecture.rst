@@ -933,9 +933,10 @@ Decompressor
 ``gx_comp_decode`` turns the slot of a compressed line into the 64-byte line
 (*Line codes* in the interface specification). It is combinational and has no
 clock, so it sits in the stage of the far channel's R path that starts at the
-registered R beat and ends at the tracker buffer and the copy buffer. That
-stage holds little other logic, which is what lets a read of a compressed page
-meet the four-cycle response path.
+registered R beat and ends at the tracker buffer, the completion hold register
+and the class response register. That stage holds little other logic, so the
+decode adds no cycle and a read of a compressed page keeps the four-cycle
+response path.
 
 .. list-table:: Decompressor ports
    :header-rows: 1
@@ -968,14 +969,56 @@ The unit takes the whole beat and the half rather than the slot, and it
 passes an uncompressed beat through, because the stage needs that choice
 anyway. Inside the unit the pass-through is one more input of the final
 select by code, where a mux behind the unit would add a level. ``half`` and
-``compressed`` must come from registers of the same stage as the beat, looked
-up by the R ID when the beat is registered, because they select 512 bits each.
+``compressed`` should be registered with the beat, looked up by the R ID at
+the channel input, because each of them drives 256 selects and their buffer
+tree is the first part of the longest path.
 
 The decoder reads every code from the same slot in parallel. Each base-delta
 code has its own adders, one per word, of the base or zero (by the word's mask
 bit) and the sign-extended delta. A select by code then picks the line, and
 codes 5 to 15 give a zero line like ``ZERO``. Payload bits that no field of the
 code names do not reach the output.
+
+The decoder was timed alone between input and output registers
+(``gx_comp_decode_timing`` in ``syn/``) with ``make synth
+SYNTH_TOP=gx_comp_decode_timing SYNTH_FILES=syn/gx_comp_decode_timing.f``, at
+the slow corner. At the stated clock synthesis spends the spare time on area
+and builds ripple adders, so that run says little about depth. A second run
+with the period cut to 900 ps shows what the decode needs when it is built for
+speed. The wrapper's 1,026 registers take 299.2 um2 of each area.
+
+.. list-table:: Decompressor timing
+   :header-rows: 1
+   :widths: 16 14 16 27 27
+
+   * - Clock
+     - Cells
+     - Area (um2)
+     - Worst slack, layout estimate
+     - Worst slack, unbuffered
+   * - 2,500 ps
+     - 8,237
+     - 915.0
+     - 5 ps
+     - -80 ps
+   * - 900 ps
+     - 10,996
+     - 1,116.8
+     - 5 ps
+     - -1 ps
+   * - 700 ps
+     - 12,472
+     - 1,225.2
+     - -202 ps
+     - -409 ps
+
+The decode therefore takes about 870 ps from the clock edge, of which about
+200 ps is the buffer tree of ``half``. In ``make synth SYNTH_TOP=gx_chan`` the
+paths that start at the registered R beat end at the tracker buffer's write
+data with 2,153 ps of slack, at the completion hold register with 2,344 ps and
+at the class response register with 2,352 ps (unbuffered, by a timing of that
+netlist from the beat registers). The stage can thus take the decode and its
+fan-out with more than 1 ns to spare.
 
 RAMs
 ----
