@@ -841,6 +841,131 @@ init write has completed and are then given on both channels in every cycle.
 Every failure must be logged as a ``TABLE_WRITE`` fault with host 0 and the
 AXI address of its line, or reported as lost, and at least one must be lost.
 
+Line compressor and decompressor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The line codes have a reference model of their own, the package
+``gx_comp_model_pkg`` in ``dv/model/gx_comp_model.sv``. It is written from
+*Line codes* and *Compressed frames* of the interface guide and keeps no
+state, so the top-level reference model can hold the compressed image of
+memory through the same functions.
+
+.. list-table:: Line code model
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Function
+     - Result
+   * - ``comp_compress(line)``
+     - Fit flag, code and slot under the lowest code that fits. A line that
+       fits no code gives a clear fit flag, code 0 and a zero slot.
+   * - ``comp_decompress(slot)``
+     - The line of any slot, for all 16 code values
+   * - ``comp_code_fits(line, code)``
+     - Whether one code fits the line, regardless of the others
+   * - ``comp_used_bits(code)``
+     - The slot bits that the code and its fields name
+   * - ``comp_frame_channel``, ``comp_beat_address``
+     - Far channel of a compressed frame, and byte address of the beat of
+       line L
+   * - ``comp_line_half``, ``comp_line_beat_offset``
+     - Half of the beat (L mod 2) and its byte offset in the frame
+   * - ``comp_slot_of_beat``, ``comp_beat_with_slot``,
+       ``comp_half_strobes``
+     - The slot in a beat, a beat with one slot replaced, and the strobes of
+       a copy write of one half
+
+Both unit testbenches check the model along with the unit. Each directed line
+carries its code as worked out by hand from the rules, and the model must give
+that code and the lowest code that ``comp_code_fits`` finds. The slot of the
+worked example is also compared byte for byte with the guide.
+
+.. list-table:: Line code tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it does
+   * - ``gx_comp_encode_tb``
+     - The directed lines twice, once back to back with ``out_ready`` high and
+       once with stalls and gaps, then 20,000 random lines in four phases with
+       ``out_ready`` low in 0, 50, 85 and 20% of the cycles, then a reset with
+       lines in flight and 200 lines after it. Every fit flag, code, slot and
+       sideband is compared with the model in order. In every cycle
+       ``in_ready`` and ``out_valid`` must match a model of the three stages,
+       in which a stage takes the line before it when it is empty or when its
+       own line moves on. With ``out_ready`` high, every slot must leave three
+       cycles after its line was taken. An assertion requires the slot to stay
+       unchanged while ``out_ready`` is low. More than half of the random
+       lines must fit some code.
+   * - ``gx_comp_decode_tb``
+     - 600 random slots of each of the 16 code values in a random half of a
+       beat whose other half is random. Each slot is decoded again with its
+       unused payload bits cleared, which must give the same line, and codes
+       0 and 5 to 15 must give a zero line. Bases of 0, 1, the largest delta,
+       all ones, 2^(w-1) - 1 and 2^(w-1) with deltas at both limits, under
+       masks that are clear, set and random, are checked word by word against
+       the formula of *Line codes*. Every directed line and 20,000 random
+       lines that fit some code go through the model's compressor and must
+       decode to themselves. 2,000 beats with ``compressed`` clear must pass
+       unchanged.
+
+The directed lines cover every code, deltas at their limits and one step past
+them (+127 and -128, +32767 and -32768), words that cross 2^31 and 2^63, a
+base taken from the first word off the zero base where a later word would have
+fitted, words within a delta of the base that must still take the zero base,
+lines that lie on the zero base alone, and lines that fit no code. Other lines
+fit several codes: a repeat that base-delta codes also fit, and lines that fit
+codes 2, 3 and 4, codes 2 and 4, and codes 3 and 4. The random lines are drawn
+around a base for each base-delta code, often at a sign or carry boundary,
+with some words near zero and now and then a word past a limit or a random
+word. The rest are zero, repeated, sparse or random lines.
+
+Each bench prints its cover points as ``cover`` lines before the summary line
+and fails when one of them is not hit. They are not listed in `Cover points`_,
+which ``make coverage`` checks on its own builds.
+
+.. list-table:: Line code cover points
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point
+     - Hit by
+   * - ``comp_encode.code_zero``, ``comp_encode.code_repeat``,
+       ``comp_encode.code_base8_delta1``, ``comp_encode.code_base4_delta1``,
+       ``comp_encode.code_base8_delta2``, ``comp_encode.no_fit``
+     - A line taken whose model result is that code, or no code
+   * - ``comp_encode.repeat_over_base_delta``
+     - A repeated nonzero line, which ``BASE8_DELTA1`` also fits
+   * - ``comp_encode.fits_codes_234``, ``comp_encode.fits_codes_24``,
+       ``comp_encode.fits_codes_34``
+     - A line that is not repeated and fits exactly those base-delta codes
+   * - ``comp_encode.delta_max``, ``comp_encode.delta_min``
+     - A slot out with a delta at its upper or lower limit
+   * - ``comp_encode.zero_base_all``, ``comp_encode.zero_base_some``
+     - A base-delta slot out with every mask bit set, or some
+   * - ``comp_encode.worked_example``
+     - The worked example out of the unit
+   * - ``comp_encode.three_lines_held``, ``comp_encode.output_stall``
+     - Three lines held with a line offered and ``out_ready`` low, and a slot
+       held by ``out_ready``
+   * - ``comp_encode.reset_in_traffic``
+     - A reset with lines in flight
+   * - ``comp_decode.code_zero``, ``comp_decode.code_repeat``,
+       ``comp_decode.code_base8_delta1``, ``comp_decode.code_base4_delta1``,
+       ``comp_decode.code_base8_delta2``, ``comp_decode.code_unused``
+     - Random slots of each code done
+   * - ``comp_decode.unused_bits_set``
+     - A slot with unused payload bits set
+   * - ``comp_decode.delta_max``, ``comp_decode.delta_min``
+     - A delta at its upper or lower limit with the mask bit clear
+   * - ``comp_decode.wrap_up``, ``comp_decode.wrap_down``
+     - A word whose base plus delta wraps past the top of the word or below 0
+   * - ``comp_decode.round_trip``, ``comp_decode.upper_half``
+     - A fitting line decoded to itself, and one in the upper half
+   * - ``comp_decode.pass_through``
+     - A beat with ``compressed`` clear
+
 Cover points
 ------------
 
