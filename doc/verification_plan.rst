@@ -899,16 +899,18 @@ worked example is also compared byte for byte with the guide.
        unchanged while ``out_ready`` is low. More than half of the random
        lines must fit some code.
    * - ``gx_comp_decode_tb``
-     - 600 random slots of each of the 16 code values in a random half of a
-       beat whose other half is random. Each slot is decoded again with its
-       unused payload bits cleared, which must give the same line, and codes
-       0 and 5 to 15 must give a zero line. Bases of 0, 1, the largest delta,
-       all ones, 2^(w-1) - 1 and 2^(w-1) with deltas at both limits, under
-       masks that are clear, set and random, are checked word by word against
-       the formula of *Line codes*. Every directed line and 20,000 random
-       lines that fit some code go through the model's compressor and must
-       decode to themselves. 2,000 beats with ``compressed`` clear must pass
-       unchanged.
+     - The place of a line in a frame, its half and the strobes of each half
+       from the model, against values worked out by hand for one, two and four
+       far channels. 600 random slots of each of the 16 code values in a random
+       half of a beat whose other half is random. Each slot is decoded again
+       with its unused payload bits cleared, which must give the same line, and
+       codes 0 and 5 to 15 must give a zero line. Bases of 0, 1, the largest
+       delta, all ones, 2^(w-1) - 1 and 2^(w-1) with deltas at both limits,
+       under masks that are clear, set and random, are checked word by word
+       against the formula of *Line codes*. Every directed line and 20,000
+       random lines that fit some code go through the model's compressor and
+       must decode to themselves. 2,000 beats with ``compressed`` clear must
+       pass unchanged.
 
 The directed lines cover every code, deltas at their limits and one step past
 them (+127 and -128, +32767 and -32768), words that cross 2^31 and 2^63, a

@@ -64,6 +64,26 @@ module gx_comp_decode_tb;
     return slot;
   endfunction
 
+  function automatic void check_place(longint unsigned comp_base, longint unsigned frame,
+                                      int unsigned far_chans, int unsigned line_index,
+                                      int unsigned channel, longint unsigned address,
+                                      int unsigned which_half);
+    int unsigned got_channel = comp_frame_channel(frame, far_chans);
+    longint unsigned got_address = comp_beat_address(comp_base, frame, far_chans, line_index);
+    int unsigned got_half = comp_line_half(line_index);
+    void'(expect_true(
+        got_channel == channel && got_address == address && got_half == which_half,
+        $sformatf(
+            "line %0d of frame %0d on %0d far channels: channel %0d, address %h, half %0d",
+            line_index,
+            frame,
+            far_chans,
+            got_channel,
+            got_address,
+            got_half)
+    ));
+  endfunction
+
   function automatic void check_line(comp_line_t got, comp_line_t expected, string what);
     void'(
         expect_true(got === expected, $sformatf("%s: line %h, expected %h", what, got, expected)));
@@ -125,6 +145,21 @@ module gx_comp_decode_tb;
     longint unsigned deltas[16];
     bit which_half;
     int unsigned trips;
+    comp_strobe_t strobes;
+
+    // Place of a line in a compressed frame, worked out by hand from *Compressed frames*
+    check_place(64'h100, 5, 2, 9, 1, 64'h10_1100, 1);
+    check_place(64'h1, 3, 1, 0, 0, 64'h2800, 0);
+    check_place(64'h20, 7, 4, 63, 3, 64'h2_0fc0, 1);
+    strobes = comp_half_strobes(0);
+    void'(expect_true(strobes == 64'h0000_0000_ffff_ffff, "strobes of the lower half"));
+    strobes = comp_half_strobes(1);
+    void'(expect_true(strobes == 64'hffff_ffff_0000_0000, "strobes of the upper half"));
+    value = random_full_line();
+    slot  = comp_slot_of_beat(value, 0);
+    void'(expect_true(slot == value[255:0], "slot of the lower half"));
+    slot = comp_slot_of_beat(value, 1);
+    void'(expect_true(slot == value[511:256], "slot of the upper half"));
 
     // Every code with random payloads, unused payload bits included
     for (int unsigned code = 0; code < CODE_VALUES; code++) begin
