@@ -1045,6 +1045,31 @@ summary line.
    * - ``policy.promotion``, ``policy.swap``
      - Every hot page of a host with room promoted, and a hot page swapped in
        at the cap
+   * - ``comp_encode.code_zero``, ``comp_encode.code_repeat``,
+       ``comp_encode.code_base8_delta1``, ``comp_encode.code_base4_delta1``,
+       ``comp_encode.code_base8_delta2``, ``comp_encode.no_fit``
+     - The compressor gave a slot of every code, and a line that no code fits
+   * - ``comp_encode.fits_codes_24``, ``comp_encode.fits_codes_34``,
+       ``comp_encode.fits_codes_234``, ``comp_encode.repeat_over_base_delta``
+     - Lines that fit several codes, each stored with the lowest
+   * - ``comp_encode.zero_base_all``, ``comp_encode.zero_base_some``,
+       ``comp_encode.delta_max``, ``comp_encode.delta_min``
+     - The zero base for every word and for some, and deltas at their limits
+   * - ``comp_encode.output_stall``, ``comp_encode.three_lines_held``,
+       ``comp_encode.reset_in_traffic``, ``comp_encode.worked_example``
+     - A stalled output with three lines held, a reset with lines in flight,
+       and the example of *Line codes* byte for byte
+   * - ``comp_decode.code_zero``, ``comp_decode.code_repeat``,
+       ``comp_decode.code_base8_delta1``, ``comp_decode.code_base4_delta1``,
+       ``comp_decode.code_base8_delta2``, ``comp_decode.code_unused``
+     - The decompressor read a slot of every code, and of an unused code
+   * - ``comp_decode.unused_bits_set``, ``comp_decode.upper_half``,
+       ``comp_decode.pass_through``, ``comp_decode.round_trip``
+     - Unused payload bits set, the upper half of a beat, a beat passed
+       through, and a line decoded back from the compressor's slot
+   * - ``comp_decode.delta_max``, ``comp_decode.delta_min``,
+       ``comp_decode.wrap_up``, ``comp_decode.wrap_down``
+     - Deltas at their limits, and sums that wrap at the word width
 
 Coverage
 --------
