@@ -54,18 +54,16 @@ data corruption or hang.
        migration, write-hold, commit and reclamation rules are model-checked
        ahead of the RTL (``make model``, the compressed runs of the migration
        model), and the guide *Protocol models* lists the decisions those runs
-       fixed. The fixes of rows S1, S2, S3 and S5 changed or added rules
-       that the migration model does not cover yet, and the model must gain
-       them. Its restart waits for a free far frame, where the specification
-       lets a restart claim a coming one or abort when the far reservations
-       give it none (S1, S5). It admits no write to a compressed page outside
-       a migration, so a write that asks for an expansion again after the
-       migration it waited for ended without an install is not checked (S2).
-       It answers the requests of a lost line when the zero line is written
-       and has no error on that write, where the specification answers them
-       at once and writes the zero line again after an error (S3). The
-       guide's list of decisions still gives the restart's wait for a free
-       far frame, and must be brought in line with the specification.
+       fixed, including the rules that rows S1, S2, S3, S5 and S10 changed.
+       The model holds one host, so the far reservation rule itself is not
+       checked. It lets the reservations of other hosts refuse a restart
+       whenever no far frame is free, and it does not check the counts of
+       free, coming and reserved frames of several hosts, the order in which
+       several claims are served, or the engine's choice of a destination
+       for an expansion. An expansion in the model holds its slot while it
+       waits for a claimed far frame. The restart's abort is checked in the
+       progress run of compressing demotions only, which has no data values,
+       because the safety run does not finish in five minutes with it.
        The registers of the feature are unmapped in this release, and its
        directed tests are planned, not written. When the registers are
        built, the unmapped accesses of ``gx_top_regs_*`` at 0x0024 and at

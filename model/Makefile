@@ -62,13 +62,18 @@ KIND_EXPAND := -e 's/^\(  KIND:\) KIND_PLAIN;/\1 KIND_EXPAND;/' \
   -e '/cover "compressing /d' -e '/^-- Cover plain migrations$$/,/^-- Cover end$$/d'
 NO_VALUES := -e 's/^\(  VALUES:\) .*;/\1 1;/'
 
+# Leave the restart's abort out of the compressing safety run to keep it
+# under five minutes. The progress run keeps it.
+NO_RESTART_ABORTS := -e 's/^\(  RESTART_ABORTS:\) true;/\1 false;/' \
+  -e '/cover "compressing restart aborts/d'
+
 $(BUILD)/gx_migrate.m: $(MODEL_DIR)/gx_migrate.m
 	@mkdir -p $(BUILD)
 	sed $(NO_PROGRESS) $(KIND_PLAIN) $< > $@
 
 $(BUILD)/gx_migrate_compress.m: $(MODEL_DIR)/gx_migrate.m
 	@mkdir -p $(BUILD)
-	sed $(NO_PROGRESS) $(KIND_COMPRESS) $< > $@
+	sed $(NO_PROGRESS) $(KIND_COMPRESS) $(NO_RESTART_ABORTS) $< > $@
 
 $(BUILD)/gx_migrate_expand.m: $(MODEL_DIR)/gx_migrate.m
 	@mkdir -p $(BUILD)

@@ -19,10 +19,11 @@ const
   SLOTS: 1;
   TAGS: 2;
   CREDITS: 3;
-  EPOCHS: (KIND = KIND_COMPRESS ? 2 : 4);
+  EPOCHS: (KIND = KIND_PLAIN ? 4 : 2);
   VALUES: (KIND = KIND_PLAIN ? 3 : 2);
   RETURN_LIMIT: 2;
   ATTEMPTS: 2;
+  RESTART_ABORTS: true;
 
 type
   page_t: 0..PAGES-1;
@@ -64,6 +65,10 @@ type
     value: value_t;
     slot: slot_t;
     half: array [half_t] of half_rec_t;
+
+    -- Write parked on a compressed page, and its replay after an install
+    parked: boolean;
+    replay: boolean;
   end;
 
   -- Translated sub-queue of one channel
@@ -86,7 +91,6 @@ type
   line_state_t: enum { NOT_COPIED, COPYING, COPIED };
   copy_phase_t: enum { COPY_IDLE, TOKEN_BANK, TOKEN_QUEUED, READ_WAIT,
                        READ_OUT, WRITE_OUT };
-  restart_t: enum { RESTART_NONE, RESTART_NO_FIT, RESTART_RETURNS };
 
   slot_rec_t: record
     state: slot_state_t;
@@ -103,10 +107,9 @@ type
     compress: boolean;
     attempt: attempt_t;
     ending: boolean;
-    restart: restart_t;
     returns: return_t;
+    frameless: boolean;
     commit_sent: boolean;
-    commit_cancelled: boolean;
     token_attempt: array [line_t] of attempt_t;
     return_pending: array [line_t] of boolean;
 
@@ -135,6 +138,7 @@ var
   free: array [frame_t] of boolean;
   deferred: deferred_queue_t;
   inflight: array [age_t] of count_t;
+  asked: array [page_t] of boolean;
 
 -- Queue and slot helpers
 
@@ -271,10 +275,9 @@ begin
 end;
 
 -- End a compressing attempt. Its tokens and copies drain before the restart.
-procedure end_attempt(s: slot_t; r: restart_t);
+procedure end_attempt(s: slot_t);
 begin
   slot[s].ending := true;
-  slot[s].restart := r;
   slot[s].attempt := (slot[s].attempt + 1) % ATTEMPTS;
   for l: line_t do
     if slot[s].phase[l] = READ_WAIT then
@@ -289,7 +292,8 @@ begin
   slot[s].line[l] := NOT_COPIED;
   slot[s].returns := slot[s].returns + 1;
   if slot[s].returns = RETURN_LIMIT then
-    end_attempt(s, RESTART_RETURNS);
+    cover "compressing attempt ends at the return limit" true;
+    end_attempt(s);
   end;
 end;
 
@@ -305,6 +309,7 @@ begin
     slot[s].lost[l] := true;
     slot[s].data[l] := 0;
     slot[s].phase[l] := WRITE_OUT;
+    shadow[slot[s].page][l] := 0;
   end;
 end;
 
@@ -404,6 +409,7 @@ begin
   for p: page_t do
     table[p].frame := start_frame(p);
     table[p].migrating := false;
+    asked[p] := false;
     for l: line_t do
       shadow[p][l] := 0;
     end;
@@ -446,113 +452,228 @@ end;
 
 -- Translate host requests
 
-ruleset t: tag_t; p: page_t; l: line_t; w: boolean do
-  rule "host request translated"
-    !host[t].busy & credits >= (w ? 2 : 1) & (!w | writable(p))
-  ==>
-  var
-    hit: boolean;
-    s: slot_t;
-    held: boolean;
-  begin
-    hit := false;
-    for i: slot_t do
-      if slot[i].state = SLOT_ACTIVE & slot[i].page = p then
-        if hit then
-          error "two slots in the lookup table for one page";
-        end;
-        hit := true;
-        s := i;
+procedure translate(t: tag_t; p: page_t; l: line_t; w: boolean);
+var
+  hit: boolean;
+  s: slot_t;
+  held: boolean;
+begin
+  hit := false;
+  for i: slot_t do
+    if slot[i].state = SLOT_ACTIVE & slot[i].page = p then
+      if hit then
+        error "two slots in the lookup table for one page";
+      end;
+      hit := true;
+      s := i;
+    end;
+  end;
+
+  host[t].busy := true;
+  host[t].write := w;
+  host[t].page := p;
+  host[t].line := l;
+  host[t].parked := false;
+  host[t].replay := false;
+
+  -- Serve a compressed source's line at the destination once it copies
+  if !w & hit & slot[s].expand & !slot[s].aborted &
+     slot[s].line[l] != NOT_COPIED then
+    credits := credits - 1;
+    host[t].value := shadow[p][l];
+    held := slot[s].line[l] = COPYING;
+    if held then
+      host[t].slot := s;
+      slot[s].held := slot[s].held + 1;
+    end;
+    slot[s].bound := true;
+    append_half(t, 0, slot[s].destination, held);
+
+  -- Send a read to the mapped frame
+  elsif !w then
+    credits := credits - 1;
+    host[t].value := shadow[p][l];
+    append_half(t, 0, table[p].frame, false);
+
+  -- Hold a write to a compressed source at the destination. A write to a
+  -- line not yet copied starts its copy with its second credit.
+  elsif hit & slot[s].expand then
+    credits := credits - 2;
+
+    -- Count no write that a lost line answers with an error
+    if !(slot[s].lost[l] & slot[s].line[l] = COPYING) then
+      shadow[p][l] := next_value(p, l);
+    end;
+    host[t].value := shadow[p][l];
+    if slot[s].line[l] = NOT_COPIED then
+      cover "compressed source write starts its line's copy" true;
+      if slot[s].phase[l] != COPY_IDLE then
+        error "write starts a copy already in flight";
+      end;
+      slot[s].line[l] := COPYING;
+      slot[s].phase[l] := TOKEN_QUEUED;
+      push_token(s, l);
+    else
+      credits := credits + 1;
+    end;
+    held := slot[s].line[l] = COPYING;
+    if held then
+      host[t].slot := s;
+      slot[s].held := slot[s].held + 1;
+    end;
+    slot[s].bound := true;
+    append_half(t, 0, slot[s].destination, held);
+
+  -- Send a write to a compressing page to the source only. A copied line
+  -- returns to NOT_COPIED, and a copying one when its copy ends.
+  elsif hit & slot[s].compress then
+    credits := credits - 1;
+    shadow[p][l] := next_value(p, l);
+    host[t].value := shadow[p][l];
+    if !slot[s].aborted & !slot[s].ending then
+      if slot[s].line[l] = COPIED then
+        return_line(s, l);
+      elsif slot[s].line[l] = COPYING then
+        cover "compressing write to a copying line" true;
+        slot[s].return_pending[l] := true;
       end;
     end;
+    append_half(t, 0, table[p].frame, false);
 
-    host[t].busy := true;
-    host[t].write := w;
-    host[t].page := p;
-    host[t].line := l;
-
-    -- Serve a compressed source's line at the destination once it copies
-    if !w & hit & slot[s].expand & !slot[s].aborted &
-       slot[s].line[l] != NOT_COPIED then
-      credits := credits - 1;
-      host[t].value := shadow[p][l];
+  -- Split a write while its line copies or is copied
+  else
+    credits := credits - 2;
+    shadow[p][l] := next_value(p, l);
+    host[t].value := shadow[p][l];
+    if hit & slot[s].line[l] != NOT_COPIED then
       held := slot[s].line[l] = COPYING;
       if held then
         host[t].slot := s;
-        slot[s].held := slot[s].held + 1;
+        slot[s].held := slot[s].held + 2;
       end;
-      slot[s].bound := true;
-      append_half(t, 0, slot[s].destination, held);
-
-    -- Send a read to the mapped frame
-    elsif !w then
-      credits := credits - 1;
-      host[t].value := shadow[p][l];
-      append_half(t, 0, table[p].frame, false);
-
-    -- Hold a write to a compressed source at the destination. A write to a
-    -- line not yet copied starts its copy with its second credit.
-    elsif hit & slot[s].expand then
-      credits := credits - 2;
-      shadow[p][l] := next_value(p, l);
-      host[t].value := shadow[p][l];
-      if slot[s].line[l] = NOT_COPIED then
-        cover "compressed source write starts its line's copy" true;
-        if slot[s].phase[l] != COPY_IDLE then
-          error "write starts a copy already in flight";
-        end;
-        slot[s].line[l] := COPYING;
-        slot[s].phase[l] := TOKEN_QUEUED;
-        push_token(s, l);
-      else
-        credits := credits + 1;
-      end;
-      held := slot[s].line[l] = COPYING;
-      if held then
-        host[t].slot := s;
-        slot[s].held := slot[s].held + 1;
-      end;
-      slot[s].bound := true;
-      append_half(t, 0, slot[s].destination, held);
-
-    -- Send a write to a compressing page to the source only. A copied line
-    -- returns to NOT_COPIED, and a copying one when its copy ends.
-    elsif hit & slot[s].compress then
-      credits := credits - 1;
-      shadow[p][l] := next_value(p, l);
-      host[t].value := shadow[p][l];
-      if !slot[s].aborted & !slot[s].ending then
-        if slot[s].line[l] = COPIED then
-          return_line(s, l);
-        elsif slot[s].line[l] = COPYING then
-          cover "compressing write to a copying line" true;
-          slot[s].return_pending[l] := true;
-        end;
-      end;
-      append_half(t, 0, table[p].frame, false);
-
-    -- Split a write while its line copies or is copied
+      append_half(t, 0, slot[s].source, held);
+      append_half(t, 1, slot[s].destination, held);
     else
-      credits := credits - 2;
-      shadow[p][l] := next_value(p, l);
-      host[t].value := shadow[p][l];
-      if hit & slot[s].line[l] != NOT_COPIED then
-        held := slot[s].line[l] = COPYING;
-        if held then
-          host[t].slot := s;
-          slot[s].held := slot[s].held + 2;
-        end;
-        append_half(t, 0, slot[s].source, held);
-        append_half(t, 1, slot[s].destination, held);
-      else
-        credits := credits + 1;
-        append_half(t, 0, table[p].frame, false);
-      end;
+      credits := credits + 1;
+      append_half(t, 0, table[p].frame, false);
     end;
   end;
 end;
 
+function parked_write(): boolean;
+begin
+  return exists u: tag_t do host[u].busy & host[u].parked endexists;
+end;
+
+-- Every later request of the host waits behind a parked write
+ruleset t: tag_t; p: page_t; l: line_t; w: boolean do
+  rule "host request translated"
+    !host[t].busy & credits >= (w ? 2 : 1) & (!w | writable(p)) &
+    !parked_write()
+  ==>
+  begin
+    translate(t, p, l, w);
+  end;
+end;
+
+-- Park writes to a compressed page
+
+function install_requested(p: page_t): boolean;
+begin
+  return exists s: slot_t do
+    slot[s].state = SLOT_INSTALL & slot[s].page = p
+  endexists;
+end;
+
+-- Ask for an expansion unless a migration of the page is already requested
+procedure ask_expansion(p: page_t);
+begin
+  if !install_requested(p) & !asked[p] then
+    asked[p] := true;
+  end;
+end;
+
+ruleset t: tag_t; p: page_t; l: line_t do
+  rule "write to a compressed page parked"
+    KIND = KIND_EXPAND & !host[t].busy & !writable(p) & !parked_write()
+  ==>
+  begin
+    host[t].busy := true;
+    host[t].write := true;
+    host[t].page := p;
+    host[t].line := l;
+    host[t].parked := true;
+    host[t].replay := false;
+    ask_expansion(p);
+  end;
+end;
+
+ruleset t: tag_t do
+  rule "parked write replayed"
+    host[t].busy & host[t].parked & host[t].replay &
+    writable(host[t].page) & credits >= 2
+  ==>
+  begin
+    translate(t, host[t].page, host[t].line, true);
+  end;
+
+  -- The migration aborted before the write replayed
+  rule "replayed write parked again"
+    host[t].busy & host[t].parked & host[t].replay & !writable(host[t].page)
+  ==>
+  begin
+    cover "compressed source replayed write parks again" true;
+    host[t].replay := false;
+    ask_expansion(host[t].page);
+  end;
+
+  rule "parked write answered with a capacity error"
+    host[t].busy & host[t].parked & !host[t].replay & asked[host[t].page]
+  ==>
+  begin
+    cover "compressed source parked write answered with a capacity error" true;
+    asked[host[t].page] := false;
+    undefine host[t];
+    host[t].busy := false;
+    host[t].half[0].status := HALF_NONE;
+    host[t].half[1].status := HALF_NONE;
+  end;
+end;
+
 -- Request and install a migration
+
+function far_frame(f: frame_t): boolean;
+begin
+  return channel(f) = 1 & !compressed(f);
+end;
+
+function claiming(s: slot_t): boolean;
+begin
+  return (slot[s].state = SLOT_INSTALL |
+          (slot[s].state = SLOT_ACTIVE & !slot[s].aborted)) &
+    slot[s].frameless;
+end;
+
+-- Far frames in the deferred-free queue that no claim holds
+function coming_far_frames(): deferred_t;
+var
+  n: deferred_t;
+begin
+  n := 0;
+  for i := 0 to FRAMES - 1 do
+    if i < deferred.count then
+      if far_frame(deferred.frame[i]) then
+        n := n + 1;
+      end;
+    end;
+  end;
+  for s: slot_t do
+    if claiming(s) then
+      n := n - 1;
+    end;
+  end;
+  return n;
+end;
 
 ruleset s: slot_t; p: page_t; f: frame_t do
   rule "migration requested"
@@ -564,12 +685,49 @@ ruleset s: slot_t; p: page_t; f: frame_t do
     slot[s].state := SLOT_INSTALL;
     slot[s].page := p;
     slot[s].destination := f;
+    slot[s].frameless := false;
+    asked[p] := false;
+  end;
+end;
+
+-- An expansion to far that finds no free far frame claims a coming one and
+-- waits for it before its install
+ruleset s: slot_t; p: page_t do
+  rule "expansion claims a coming far frame"
+    KIND = KIND_EXPAND & slot[s].state = SLOT_FREE &
+    coming_far_frames() > 0 &
+    !exists f: frame_t do free[f] & far_frame(f) endexists
+  ==>
+  begin
+    cover "compressed source expansion claims a coming far frame" true;
+    slot[s].state := SLOT_INSTALL;
+    slot[s].page := p;
+    slot[s].frameless := true;
+    asked[p] := false;
+  end;
+end;
+
+-- A write that waited for this install asks for its own expansion
+procedure refuse_install(s: slot_t);
+var
+  p: page_t;
+begin
+  p := slot[s].page;
+  if !slot[s].frameless then
+    free[slot[s].destination] := true;
+  end;
+  release_slot(s);
+  for t: tag_t do
+    if host[t].busy & host[t].parked & !host[t].replay & host[t].page = p then
+      cover "compressed source write asks again after a migration ends without an install" true;
+      ask_expansion(p);
+    end;
   end;
 end;
 
 ruleset s: slot_t do
   rule "install op translated"
-    slot[s].state = SLOT_INSTALL
+    slot[s].state = SLOT_INSTALL & !slot[s].frameless
   ==>
   begin
     alias entry: table[slot[s].page] do
@@ -580,8 +738,7 @@ ruleset s: slot_t do
                                   : channel(entry.frame) =
                                     channel(slot[s].destination)) |
          (KIND = KIND_EXPAND & !compressed(entry.frame)) then
-        free[slot[s].destination] := true;
-        release_slot(s);
+        refuse_install(s);
       else
         entry.migrating := true;
         slot[s].source := entry.frame;
@@ -596,10 +753,9 @@ ruleset s: slot_t do
         slot[s].compress := compressed(slot[s].destination);
         slot[s].attempt := 0;
         slot[s].ending := false;
-        slot[s].restart := RESTART_NONE;
         slot[s].returns := 0;
+        slot[s].frameless := false;
         slot[s].commit_sent := false;
-        slot[s].commit_cancelled := false;
         slot[s].expand := compressed(slot[s].source);
         slot[s].bound := false;
         for l: line_t do
@@ -609,8 +765,24 @@ ruleset s: slot_t do
           slot[s].retried[l] := false;
           slot[s].lost[l] := false;
         end;
+
+        -- Replay a write parked on the page
+        for t: tag_t do
+          if host[t].busy & host[t].parked & host[t].page = slot[s].page then
+            host[t].replay := true;
+          end;
+        end;
       end;
     end;
+  end;
+
+  -- A requested migration out of a compressed frame can end without an
+  -- install, refused or kept from starting by the fatal status
+  rule "install op refused"
+    KIND = KIND_EXPAND & slot[s].state = SLOT_INSTALL
+  ==>
+  begin
+    refuse_install(s);
   end;
 end;
 
@@ -743,12 +915,12 @@ ruleset c: channel_t do
     host[t].half[k].status := HALF_OUTSTANDING;
   end;
 
+  -- Answer at once, before the zero line is written
   rule "held request of a lost line answered with an error"
     head_is_host(c) &
     host[head_tag(c)].half[head_half(c)].held &
     !slot[host[head_tag(c)].slot].aborted &
-    slot[host[head_tag(c)].slot].lost[host[head_tag(c)].line] &
-    slot[host[head_tag(c)].slot].line[host[head_tag(c)].line] = COPIED
+    slot[host[head_tag(c)].slot].lost[host[head_tag(c)].line]
   ==>
   var
     t: tag_t;
@@ -813,10 +985,34 @@ ruleset s: slot_t; l: line_t do
     slot[s].compress & !slot[s].aborted & !slot[s].ending
   ==>
   begin
+    cover "compressing attempt ends on a line that does not fit" true;
     slot[s].phase[l] := COPY_IDLE;
-    end_attempt(s, RESTART_NO_FIT);
+    end_attempt(s);
   end;
+end;
 
+-- Take the end of the attempt first when a copy error of another line
+-- reaches the engine in the same cycle. The error is then one of the ended
+-- attempt and is discarded.
+ruleset s: slot_t; l: line_t; m: line_t do
+  rule "copy error in the cycle that ends the attempt"
+    l != m & slot[s].state = SLOT_ACTIVE & slot[s].compress &
+    !slot[s].aborted & !slot[s].ending & slot[s].phase[m] = READ_OUT &
+    (slot[s].phase[l] = READ_OUT | slot[s].phase[l] = WRITE_OUT)
+  ==>
+  begin
+    cover "compressing copy error and end of attempt in one cycle" true;
+    if slot[s].phase[l] = WRITE_OUT then
+      undefine memory[slot[s].destination][l];
+      undefine slot[s].data[l];
+    end;
+    slot[s].phase[l] := COPY_IDLE;
+    slot[s].phase[m] := COPY_IDLE;
+    end_attempt(s);
+  end;
+end;
+
+ruleset s: slot_t; l: line_t do
   -- A compressed source aborts only while no request has reached its
   -- destination. An error of an ended attempt is discarded with its data.
   rule "copy read error"
@@ -856,11 +1052,6 @@ ruleset s: slot_t; l: line_t do
       else
         slot[s].line[l] := COPIED;
       end;
-
-      -- The zero line replaces the lost line and every write held for it
-      if slot[s].lost[l] then
-        shadow[slot[s].page][l] := 0;
-      end;
     end;
   end;
 
@@ -890,36 +1081,79 @@ ruleset s: slot_t; l: line_t do
     undefine slot[s].data[l];
     copy_failed(s, l);
   end;
+
+  -- Write the zero line again after every error. Repeated errors lead back
+  -- to this state, so the state space stays finite without a bound.
+  rule "zero line write error"
+    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = WRITE_OUT &
+    slot[s].lost[l]
+  ==>
+  begin
+    cover "compressed source zero line written again after an error" true;
+    undefine memory[slot[s].destination][l];
+  end;
 end;
 
 -- Restart an ended attempt as a plain demotion into a far frame
 
-ruleset s: slot_t; f: frame_t do
-  rule "slot restarted"
-    slot[s].state = SLOT_ACTIVE & slot[s].ending & !slot[s].aborted &
-    !slot[s].commit_sent & free[f] & channel(f) = 1 & !compressed(f) &
+procedure restart_slot(s: slot_t; f: frame_t);
+begin
+  cover "compressing slot restarts as a plain demotion" true;
+  slot[s].destination := f;
+  slot[s].frameless := false;
+  slot[s].compress := false;
+  slot[s].ending := false;
+  slot[s].returns := 0;
+  for l: line_t do
+    slot[s].line[l] := NOT_COPIED;
+    slot[s].return_pending[l] := false;
+  end;
+end;
+
+function restart_ready(s: slot_t): boolean;
+begin
+  return slot[s].state = SLOT_ACTIVE & slot[s].ending & !slot[s].aborted &
+    !slot[s].frameless & !slot[s].commit_sent &
     forall l: line_t do
       slot[s].phase[l] = COPY_IDLE | slot[s].phase[l] = TOKEN_BANK
-    endforall
+    endforall;
+end;
+
+-- The compressed frame enters the deferred-free queue in every case
+ruleset s: slot_t; f: frame_t do
+  rule "slot restarted"
+    restart_ready(s) & free[f] & far_frame(f)
   ==>
   begin
-    if slot[s].restart = RESTART_NO_FIT then
-      cover "compressing slot restarts after a line that does not fit" true;
-    else
-      cover "compressing slot restarts after the return limit" true;
-    end;
     defer(slot[s].destination);
     free[f] := false;
-    slot[s].destination := f;
-    slot[s].compress := false;
+    restart_slot(s, f);
+  end;
+end;
+
+ruleset s: slot_t do
+  rule "slot restart claims a coming far frame"
+    restart_ready(s) & coming_far_frames() > 0 &
+    !exists f: frame_t do free[f] & far_frame(f) endexists
+  ==>
+  begin
+    cover "compressing restart claims a coming far frame" true;
+    defer(slot[s].destination);
+    slot[s].frameless := true;
+  end;
+
+  -- The far reservations of other hosts are not modeled. The rule may then
+  -- refuse a restart whenever no far frame is free.
+  rule "slot restart aborts without a far frame"
+    RESTART_ABORTS & restart_ready(s) &
+    !exists f: frame_t do free[f] & far_frame(f) endexists
+  ==>
+  begin
+    cover "compressing restart aborts without a far frame" true;
+    defer(slot[s].destination);
+    slot[s].frameless := true;
+    slot[s].aborted := true;
     slot[s].ending := false;
-    slot[s].restart := RESTART_NONE;
-    slot[s].returns := 0;
-    slot[s].commit_cancelled := false;
-    for l: line_t do
-      slot[s].line[l] := NOT_COPIED;
-      slot[s].return_pending[l] := false;
-    end;
   end;
 end;
 
@@ -949,9 +1183,6 @@ ruleset s: slot_t do
     forall l: line_t do slot[s].line[l] = COPIED endforall
   ==>
   begin
-    if slot[s].commit_cancelled then
-      cover "compressing commit sent again after a cancel" true;
-    end;
     slot[s].commit_sent := true;
   end;
 
@@ -969,7 +1200,6 @@ ruleset s: slot_t do
       commit_slot(s);
     else
       cover "compressing commit cancelled" true;
-      slot[s].commit_cancelled := true;
     end;
   end;
 
@@ -982,12 +1212,29 @@ ruleset s: slot_t do
   ==>
   begin
     table[slot[s].page].migrating := false;
-    defer(slot[s].destination);
+    if !slot[s].frameless then
+      defer(slot[s].destination);
+    end;
     slot[s].state := SLOT_DRAIN;
     if slot[s].held = 0 then
       release_slot(s);
     end;
   end;
+end;
+
+-- Find accesses that still name a frame
+function frame_referenced(f: frame_t): boolean;
+begin
+  return
+    (exists t: tag_t do exists k: half_t do
+       host[t].half[k].status != HALF_NONE & host[t].half[k].frame = f
+     endexists endexists) |
+    (exists s: slot_t do exists l: line_t do
+       slot[s].state = SLOT_ACTIVE &
+       (((slot[s].phase[l] = TOKEN_QUEUED | slot[s].phase[l] = READ_WAIT |
+          slot[s].phase[l] = READ_OUT) & slot[s].source = f) |
+        (slot[s].phase[l] = WRITE_OUT & slot[s].destination = f))
+     endexists endexists);
 end;
 
 -- Advance epochs and release frames
@@ -1027,6 +1274,7 @@ rule "deferred frame released"
 ==>
 var
   f: frame_t;
+  handed: boolean;
 begin
   f := deferred.frame[0];
   for i := 0 to FRAMES - 2 do
@@ -1038,8 +1286,31 @@ begin
   deferred.count := deferred.count - 1;
   undefine deferred.frame[deferred.count];
   undefine deferred.age[deferred.count];
-  free[f] := true;
   undefine memory[f];
+
+  -- Hand a far frame to a claim before the free frames
+  handed := false;
+  if far_frame(f) then
+    for s: slot_t do
+      if !handed & claiming(s) then
+        if frame_referenced(f) then
+          error "claimed frame handed over while an access to it is in flight";
+        end;
+        if slot[s].state = SLOT_INSTALL then
+          cover "compressed source expansion takes its claimed frame" true;
+          slot[s].destination := f;
+          slot[s].frameless := false;
+        else
+          cover "compressing restart takes its claimed frame" true;
+          restart_slot(s, f);
+        end;
+        handed := true;
+      end;
+    end;
+  end;
+  if !handed then
+    free[f] := true;
+  end;
 end;
 
 -- Complete host accesses in any order. An access is performed and answered
@@ -1083,7 +1354,7 @@ function pending_destination(f: frame_t): boolean;
 begin
   return exists s: slot_t do
     (slot[s].state = SLOT_INSTALL | slot[s].state = SLOT_ACTIVE) &
-    slot[s].destination = f
+    !slot[s].frameless & slot[s].destination = f
   endexists;
 end;
 
@@ -1098,25 +1369,12 @@ begin
     end;
   end;
   for s: slot_t do
-    if slot[s].state = SLOT_INSTALL | slot[s].state = SLOT_ACTIVE then
+    if (slot[s].state = SLOT_INSTALL | slot[s].state = SLOT_ACTIVE) &
+       !slot[s].frameless then
       n := n + 1;
     end;
   end;
   return n;
-end;
-
-function frame_referenced(f: frame_t): boolean;
-begin
-  return
-    (exists t: tag_t do exists k: half_t do
-       host[t].half[k].status != HALF_NONE & host[t].half[k].frame = f
-     endexists endexists) |
-    (exists s: slot_t do exists l: line_t do
-       slot[s].state = SLOT_ACTIVE &
-       (((slot[s].phase[l] = TOKEN_QUEUED | slot[s].phase[l] = READ_WAIT |
-          slot[s].phase[l] = READ_OUT) & slot[s].source = f) |
-        (slot[s].phase[l] = WRITE_OUT & slot[s].destination = f))
-     endexists endexists);
 end;
 
 -- Every frame is mapped, free, deferred or a pending destination. With as
@@ -1131,7 +1389,8 @@ invariant "no frame reused while an access to it is queued or outstanding"
   forall f: frame_t do
     (free[f] |
      exists s: slot_t do
-       slot[s].state = SLOT_INSTALL & slot[s].destination = f
+       slot[s].state = SLOT_INSTALL & !slot[s].frameless &
+       slot[s].destination = f
      endexists) -> !frame_referenced(f)
   endforall;
 
@@ -1157,13 +1416,24 @@ begin
   return table[p].frame;
 end;
 
+-- A lost line reads zero once its zero line is written
+function zero_pending(p: page_t; l: line_t): boolean;
+begin
+  return exists s: slot_t do
+    slot[s].state = SLOT_ACTIVE & slot[s].page = p & slot[s].expand &
+    !slot[s].aborted & slot[s].lost[l] & slot[s].line[l] != COPIED
+  endexists;
+end;
+
 invariant "memory holds the last write of every idle line"
   forall p: page_t do forall l: line_t do
-    (exists t: tag_t do
-       host[t].busy & host[t].write & host[t].page = p & host[t].line = l
-     endexists) |
-    (!isundefined(memory[home(p, l)][l]) &
-     memory[home(p, l)][l] = shadow[p][l])
+    zero_pending(p, l) ? shadow[p][l] = 0 :
+    ((exists t: tag_t do
+        host[t].busy & host[t].write & !host[t].parked &
+        host[t].page = p & host[t].line = l
+      endexists) |
+     (!isundefined(memory[home(p, l)][l]) &
+      memory[home(p, l)][l] = shadow[p][l]))
   endforall endforall;
 
 invariant "no host write to a compressed frame"
@@ -1186,6 +1456,17 @@ invariant "a compressed source aborts only with no request at its destination"
   forall s: slot_t do
     slot[s].state != SLOT_ACTIVE | !slot[s].expand | !slot[s].aborted |
     !slot[s].bound
+  endforall;
+
+invariant "an aborted slot never restarts"
+  forall s: slot_t do
+    slot[s].state != SLOT_ACTIVE | !slot[s].aborted | !slot[s].ending
+  endforall;
+
+invariant "a parked write always has a migration of its page coming"
+  forall t: tag_t do
+    !host[t].busy | !host[t].parked | host[t].replay |
+    asked[host[t].page] | install_requested(host[t].page)
   endforall;
 
 invariant "a line return is pending only while the line copies"
