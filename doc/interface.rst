@@ -904,11 +904,10 @@ and ``COMP_STACK_BASE`` and enable compression for each host with
 0 no page is ever compressed.
 
 The migration rules below were checked with the compressed runs of the
-migration model before any RTL was written, except the few rules that say the
-model does not cover them yet. The decisions listed in the guide *Protocol
-models* (section *Decisions*) are part of these rules, and each of them
-appears below, apart from the restart that waits for a free far frame, which
-`Far reservations`_ changes.
+migration model before any RTL was written. The model has one host, so the
+far reservation rule among several hosts and the order of several claims are
+outside it. The decisions listed in the guide *Protocol models* (section
+*Decisions*) are part of these rules, and each of them appears below.
 
 Compressed frames
 ~~~~~~~~~~~~~~~~~
@@ -1176,8 +1175,8 @@ plain demotion:
    no far frame, free or coming, the slot aborts, the page stays near and a
    ``DEMOTE`` completes ``FAILED``. Otherwise the slot sets every line to
    NOT_COPIED and copies the page again from line 0 as a plain demotion. The
-   migration model does not cover the claim or the abort yet, since its
-   restart waits for a free far frame.
+   migration model checks the claim in its safety run and the abort only in
+   its progress run, which has no data values.
 
 A token of the ended attempt that is still in the bank pipeline at the restart
 is dropped later at the translation stage by its attempt number. Host writes
@@ -1254,10 +1253,7 @@ The page commits once every line is COPIED, so no request ever waits on a line
 that will not be copied. A zero line that memory never accepts keeps its slot,
 and requests to its line keep getting ``MEM_ERROR``. Every copy error also logs
 a ``COPY`` fault, as in a plain migration, except that only the first error of
-a line's zero line write logs one. The migration model does not cover the
-repeated zero line write or the answers given before it completes yet, since
-it answers the held requests when the zero line is written and has no error on
-that write.
+a line's zero line write logs one.
 
 The engine's operations reach the translation stage in order, so the commit
 passes it after every token that the engine sent before the commit. A dropped
@@ -1302,8 +1298,7 @@ write that finds a migration of its page already requested waits for that
 migration's install and asks for no second one. If that migration ends without
 an install, because it is refused or because ``STATUS.FATAL`` keeps it from
 starting, the write asks for an expansion at that point, as if it had just
-parked. The migration model does not cover this yet, since it admits no write
-to a compressed page outside a migration out of it. An expansion needs neither
+parked. An expansion needs neither
 ``CTRL.ENABLE`` nor ``POLICY_CTRL``, and it uses no migration budget. The
 engine takes expansions after software commands and ahead of every automatic
 move (cap demotions, swaps and promotions). While ``STATUS.FATAL`` is set no
