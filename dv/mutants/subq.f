@@ -1,0 +1,2 @@
+rtl/gx_chan_subq.sv
+rtl/gx_chan_subq_bank.sv
