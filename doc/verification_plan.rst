@@ -1197,7 +1197,7 @@ Mutants
 
 The deliberate test bugs of ``dv/mutants/mutants.tsv`` check that the unit
 tests notice a changed line. ``dv/mutants/README.rst`` describes the draw,
-the runner and the results. The table holds 40 rows over ten units, 20 of
+the runner and the results. The table holds 50 rows over twelve units, 25 of
 them in control logic. Rows M33 to M42 were drawn for the hot-page tracker,
 the cold scanner and the policy engine once their unit tests passed, and each
 was run against its unit test:
@@ -1261,6 +1261,76 @@ was run against its unit test:
      - control
      - ``gx_control_tb``
      - killed
+
+Rows M44 to M53 were drawn for the line compressor and decompressor (unit
+``comp``) and for the channel sub-queue storage (unit ``subq``), and each was
+run against its test:
+
+.. list-table:: Mutants of the compressor and the sub-queue storage
+   :header-rows: 1
+   :widths: 8 34 12 12 34
+
+   * - Row
+     - Line
+     - Class
+     - Test
+     - Result
+   * - M44
+     - ``rtl/gx_comp_encode.sv``, reset value of the first stage's valid
+     - control
+     - ``gx_comp_encode_tb``
+     - killed
+   * - M45
+     - ``rtl/gx_comp_encode.sv``, load of the third stage
+     - control
+     - ``gx_comp_encode_tb``
+     - killed
+   * - M46
+     - ``rtl/gx_comp_decode.sv``, selection of code BASE8_DELTA2
+     - control
+     - ``gx_comp_decode_tb``
+     - killed
+   * - M47
+     - ``rtl/gx_comp_decode.sv``, selection of an uncompressed beat
+     - data
+     - ``gx_comp_decode_tb``
+     - killed
+   * - M48
+     - ``rtl/gx_comp_encode_delta.sv``, sign-extension check of a delta
+     - data
+     - ``gx_comp_encode_tb``
+     - killed
+   * - M49
+     - ``rtl/gx_comp_encode_delta.sv``, base from the first word outside the zero base
+     - data
+     - ``gx_comp_encode_tb``
+     - killed
+   * - M50
+     - ``rtl/gx_chan_subq.sv``, place that waits for a body fetch
+     - control
+     - ``gx_chan_tb``
+     - killed
+   * - M51
+     - ``rtl/gx_chan_subq_bank.sv``, store address of the pushing host
+     - control
+     - ``gx_chan_tb``
+     - killed
+   * - M52
+     - ``rtl/gx_chan_subq_bank.sv``, sub-queue of the write stage
+     - data
+     - ``gx_chan_tb``
+     - killed
+   * - M53
+     - ``rtl/gx_chan_subq_bank.sv``, sub-queue of the read stage
+     - data
+     - ``gx_chan_tb``
+     - killed
+
+The benches' own checks catch every one of these rows. The compressor and
+decompressor benches report outputs that differ from their models, and the
+channel bench stops on its watchdog. The assertions of
+``rtl/gx_comp_encode_delta.sv``, ``rtl/gx_chan_subq.sv`` and
+``rtl/gx_chan_subq_bank.sv`` fail first for M44, M48 and M50 to M53.
 
 M17 (``rtl/gx_chan_pool.sv``) is caught by ``gx_chan_directed_tb``. Its
 pool test lets a read and a write of two hosts without reservations meet at
