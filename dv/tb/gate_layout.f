@@ -37,5 +37,7 @@ dv/tests/gx_test_alone_then_all.sv
 dv/tests/gx_test_table_backlog.sv
 dv/tests/gx_test_slots16.sv
 dv/tests/gx_test_share_change.sv
+dv/tests/gx_test_hot_lines.sv
+dv/tests/gx_test_drain_wait.sv
 dv/tests/gx_tests.sv
 -f dv/macros/models.f
