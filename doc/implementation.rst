@@ -21,17 +21,19 @@ report does not change the netlist: a run with it wrote the same netlist, byte
 for byte, as a run without it.
 
 Every figure of this section comes from ``make synth`` on the RTL of release
-1.0 (tag ``v1.0``), with ``JOBS=2``. The run took 1,205 s of processor time and
-7.9 GB at its peak.
+1.1 (tag ``v1.1``). The run took 1,760 s of wall time on a machine shared with
+the layout run. It met the 2.5 ns clock with 43 ps to spare by the estimate of
+the layout. The latest path runs from the count of a host's ingress queue to
+the page stage of its decoder, as in release 1.0.
 
 Cells, registers and area
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each row adds up every instance of the unit. The area includes the macros, and
-the share of area is that of the 372,176 um2 of standard cells outside the
+the share of area is that of the 358,282 um2 of standard cells outside the
 macros. The remap bank row leaves out its walker, which has a row of its own.
 
-.. list-table:: Large build by unit (``make synth``, release 1.0)
+.. list-table:: Large build by unit (``make synth``, release 1.1)
    :header-rows: 1
 
    * - Unit
@@ -45,135 +47,136 @@ macros. The remap bank row leaves out its walker, which has a row of its own.
      - Share of cell area
    * - Host ingress
      - 8
-     - 41,075
+     - 41,246
      - 1.5%
      - 15,935
      - 144
-     - 46,610
+     - 46,612
      - 39,627
      - 1.9%
    * - Decoder
      - 8
-     - 77,169
-     - 2.8%
+     - 78,447
+     - 2.9%
      - 15,015
      - 0
-     - 12,102
+     - 12,165
      - 0
-     - 3.3%
+     - 3.4%
    * - Host egress
      - 8
-     - 176,432
-     - 6.4%
+     - 177,230
+     - 6.6%
      - 48,480
      - 128
-     - 60,675
+     - 60,698
      - 35,224
-     - 6.8%
+     - 7.1%
    * - Remap bank
      - 4
-     - 922,617
-     - 33.6%
-     - 226,594
+     - 912,817
+     - 34.0%
+     - 226,636
      - 192
-     - 312,808
+     - 312,650
      - 183,344
-     - 34.8%
+     - 36.1%
    * - Walker
      - 4
-     - 111,013
-     - 4.0%
+     - 112,387
+     - 4.2%
      - 30,224
      - 96
-     - 24,969
+     - 25,068
      - 7,912
-     - 4.6%
+     - 4.8%
    * - Channel
      - 4
-     - 951,376
-     - 34.6%
-     - 172,577
-     - 80
-     - 141,471
-     - 22,015
-     - 32.1%
+     - 888,186
+     - 33.1%
+     - 128,545
+     - 144
+     - 144,207
+     - 39,627
+     - 29.2%
    * - Migration engine
      - 1
-     - 36,254
-     - 1.3%
-     - 9,448
+     - 43,620
+     - 1.6%
+     - 11,778
      - 200
-     - 16,761
+     - 17,885
      - 11,287
-     - 1.5%
+     - 1.8%
    * - Epoch manager
      - 1
-     - 41,117
+     - 40,969
      - 1.5%
      - 10,533
      - 0
-     - 5,961
+     - 5,929
      - 0
-     - 1.6%
+     - 1.7%
    * - Hot tracker
      - 1
-     - 256,814
-     - 9.3%
+     - 254,091
+     - 9.5%
      - 41,939
      - 64
-     - 49,799
+     - 49,638
      - 17,612
-     - 8.6%
+     - 8.9%
    * - Cold scanner
      - 1
-     - 23,223
-     - 0.8%
+     - 22,913
+     - 0.9%
      - 5,262
      - 0
-     - 3,161
+     - 3,129
      - 0
-     - 0.8%
+     - 0.9%
    * - Policy engine
      - 1
-     - 40,963
+     - 40,876
      - 1.5%
-     - 8,726
+     - 8,598
      - 0
-     - 5,757
+     - 5,697
      - 0
-     - 1.5%
+     - 1.6%
    * - CSR
      - 1
-     - 44,402
-     - 1.6%
+     - 44,319
+     - 1.7%
      - 12,328
      - 0
-     - 7,086
+     - 7,083
      - 0
-     - 1.9%
+     - 2.0%
    * - Top level and gates shared by units
      -
-     - 26,728
-     - 1.0%
+     - 28,839
+     - 1.1%
      - 0
      - 0
-     - 2,037
+     - 2,153
      - 0
-     - 0.5%
+     - 0.6%
    * - Total
      -
-     - 2,749,183
-     - 100%
-     - 597,061
-     - 904
-     - 689,197
-     - 317,021
-     - 100%
+     - 2,685,940
+     - 100.0%
+     - 555,273
+     - 968
+     - 692,915
+     - 334,633
+     - 100.0%
 
-Within the remap banks, the four remap stores hold 625,632 cells and 183,344 um2
-of macros. Within the channels, the sub-queues hold 306,542 cells and the
-trackers 245,295. Within the hot tracker, the candidate tables hold 179,949
-cells. ``units.rpt`` gives every unit to three levels of instances.
+Within the remap banks, the four remap stores hold 612,519 cells and 183,344 um2
+of macros. Within the channels, the sub-queues hold 245,060 cells, 34,176
+registers and 64 macros, and the trackers 245,048 cells. Within the hot
+tracker, the candidate tables hold 176,534 cells. ``units.rpt`` gives every
+unit to three levels of instances.
 
 Note that registers count by their names in the netlist, and synthesis keeps
 one name for registers that it merges.
@@ -181,12 +184,12 @@ one name for registers that it merges.
 The host egress queues
 ~~~~~~~~~~~~~~~~~~~~~~
 
-While the run is in its word-level step, synthesis prints a rough count
-(note BASE-010) that puts 47% of the gates in a read of the egress response
-queue. The count takes each of the 256 constant-index reads of the queue's
+While the run is in its word-level step, synthesis prints a rough count that
+puts 48% of the gates in a read of the egress response queue (47% in release
+1.0). The count takes each of the 256 constant-index reads of the queue's
 AND-OR head select as a read of its own, as the memories report does when it
 lists the queue with 256 read ports. It does not hold for the netlist, in
-which the eight egresses make 6.4% of the cells.
+which the eight egresses make 6.6% of the cells (6.4% in release 1.0).
 
 One egress synthesized alone (``make synth SYNTH_TOP=gx_host_egress``) has
 22,963 cells, 6,065 registers and 7,588 um2, of which 4,403 um2 are its 16
@@ -203,7 +206,7 @@ report lists none above that size. Its largest entries, at exactly 4,096 bits,
 are the following. The RAM wrapper builds only arrays above 4,096 bits from
 macros, so these stay in flops.
 
-.. list-table:: Memories of 4,096 bits in flops (``make synth``, release 1.0)
+.. list-table:: Memories of 4,096 bits in flops (``make synth``, release 1.1)
    :header-rows: 1
 
    * - Array
@@ -226,7 +229,7 @@ macros, so these stay in flops.
 Two arrays of more than 4,096 bits are held in plain registers and are not
 inferred as memories. They were found by the register names of the netlist.
 
-.. list-table:: Register arrays above 4,096 bits (``make synth``, release 1.0)
+.. list-table:: Register arrays above 4,096 bits (``make synth``, release 1.1)
    :header-rows: 1
 
    * - Array
@@ -244,47 +247,51 @@ inferred as memories. They were found by the register names of the netlist.
        one cycle, and the head of each list is picked every cycle over all
        of its counts.
 
-After the changes of this version
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Sub-queue storage
+~~~~~~~~~~~~~~~~~
 
-``make synth`` ran again on the RTL of this version, with sub-queues of 14
-entries, copy buffer parts of 64 and 128 lines and the migration engine's age
-order, before the last change to how the engine takes a request of a host at
-its slot limit, which was not synthesized. It met the clock with 33 ps to spare by the estimate. The latest path
-still runs from the count of a host's ingress queue to the page stage of its
-decoder (32.8 ps), and the APB read path follows at 171.8 ps. The table gives
-the units whose size moved by more than 5,000 cells, and every other unit
-moved by less.
+Before release 1.1 the channels kept the bodies of their translated
+sub-queues in flops. A ``make synth`` run on the RTL of this version before
+that change, with sub-queues of 14 entries, counted 2,930,513 cells and met
+the clock with 33 ps to spare. The bodies now sit in two-port RAMs, one pair
+per channel and bank (*Translated sub-queues* in the microarchitecture), and
+the table compares the two runs.
 
-.. list-table:: Large build after the changes of this version (``make synth``)
+.. list-table:: Large build before and after the sub-queue RAMs (``make synth``)
    :header-rows: 1
 
    * - Unit
-     - Cells
-     - Registers
-     - Area um2
-     - Change in cells
+     - Cells before
+     - Registers before
+     - Area um2 before
+     - Cells after
+     - Registers after
+     - Area um2 after
    * - Whole block
      - 2,930,513
      - 654,495
      - 717,886
-     - +181,330
+     - 2,685,940
+     - 555,273
+     - 692,915
    * - Channels
      - 1,147,585
      - 227,809
      - 169,629
-     - +196,209, of which the translated sub-queues hold 502,163 cells and
-       133,440 registers
-   * - Remap banks with their walkers
-     - 1,003,620
-     - 256,818
-     - 336,810
-     - -30,010
-   * - Migration
-     - 43,486
-     - 11,778
-     - 17,882
-     - +7,232
+     - 888,186
+     - 128,545
+     - 144,207
+   * - Translated sub-queues
+     - 502,163
+     - 133,440
+     - not recorded
+     - 245,060
+     - 34,176
+     - 45,202, of which 17,612 in 64 macros
+
+Of the earlier run only these rows and the migration engine (43,486 cells)
+were recorded. The migration engine, whose request rule changed in between,
+has 43,620 cells after.
 
 Layout
 ------
@@ -307,43 +314,52 @@ the routed constraints, a port delay that does not count from the reference
 register, a timing exception left in them, or a missing report, result or
 unparsed line. ``make pnr-check`` runs it again on the last run.
 
-The table gives the two runs of ``make pnr``. The first ran on an earlier RTL
-with the ports timed against a virtual clock, the second on a later RTL with
-the constraints described below. The last changes to the walker, the
-translated sub-queues, the remap store and the policy engine came after the
-second run and have not been laid out.
+The table gives the three runs of ``make pnr``. The first ran on an earlier
+RTL with the ports timed against a virtual clock, the second on a later RTL
+with the constraints described below, and the third on the RTL of release 1.1
+(tag ``v1.1``) with the same constraints. The third run shared the machine
+with the synthesis of the large build and other simulations.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 39 39
+   :widths: 19 27 27 27
 
    * - Figure
      - First run (earlier RTL)
      - Second run (later RTL)
+     - Release 1.1
    * - Cells after synthesis
      - 412,244 (120,705 registers) and 474 RAM macros, 92,092 um2
      - 439,462 (124,173 registers) and 474 RAM macros, 95,126 um2
+     - 461,857 (128,051 registers) and 474 RAM macros, 97,960 um2
    * - Cells after layout
      - 521,203, with 75,572 repair buffers and 6,915 clock buffers, and
        the 474 macros
      - 515,076, with 41,877 repair buffers, 26,933 repair inverters and
        5,252 clock buffers, and the 474 macros
+     - 545,221 and the 474 macros, with 7,144 hold buffers
    * - Core
      - 465 um by 465 um die, 50% of the core used (106,292 um2)
      - 472 um by 472 um die, 49% of the core used (106,333 um2)
+     - 478 um by 478 um die, 49% of the core used (110,023 um2)
    * - Worst setup slack
      - 307.3 ps at WC, 1,001.0 ps at BC
      - 377.5 ps at WC, 1,291.8 ps at BC
+     - 275.3 ps at WC, 1,231.3 ps at BC
    * - Worst hold slack
      - 36.8 ps at WC, -14.0 ps at BC (89 endpoints), missed
      - 27.7 ps at WC, 9.0 ps at BC, met
+     - 34.9 ps at WC, 17.4 ps at BC, met
    * - Routing
      - all 538,095 nets routed, no DRC violation
      - all 532,434 nets routed, no DRC violation
+     - all 562,389 nets routed, no DRC violation
    * - Run time on four cores
      - 77 minutes (synthesis 4, layout flow 73, of which routing 42)
      - 67 minutes (synthesis 5, layout flow 62, of which routing 14),
        peak 7.1 GB
+     - 38 minutes (synthesis 5, layout flow 33, of which routing 5),
+       peak 7.8 GB
 
 Every input has a minimum delay of 50 ps and a maximum of 500 ps, and every
 output a minimum of -20 ps and a maximum of 500 ps. The registers outside the
@@ -384,6 +400,24 @@ steps were not run on the GDS.
 
 Release history
 ---------------
+
+Release 1.1
+~~~~~~~~~~~
+
+Version 1.1 (tag ``v1.1``) holds the features of release 1.0, with the
+translated sub-queue bodies on two-port RAMs, migration slots served in the
+order of their allocation, a copy buffer sized to the largest share, a
+request that finds every slot held waiting for a draining slot, and the units
+of release 1.0 split along their own boundaries. Every sign-off figure of this
+chapter comes from its RTL: ``make synth`` of the large build, ``make pnr``
+of the layout build, ``make gate-synth``, ``make gate-sim``,
+``make gate-reset``, ``make equiv-synth`` and ``make equiv-routed``, all on
+one commit, whose RTL and file lists are those of the tag. ``make perf`` ran
+the full-length isolation test on it, and ``bash .ci/run`` passed on it.
+The missed targets (the copy rate at a share of 2,048 in the large build,
+the grant gap of the small build after one host ran alone, the victim latency
+of the 20,000-cycle isolation test and the Zipf target at full size) are
+listed with their best figures in ``doc/known_issues.rst``.
 
 Release 1.0
 ~~~~~~~~~~~

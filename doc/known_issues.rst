@@ -18,9 +18,10 @@ data corruption or hang.
        read latency is 10.4 to 12.9% above its run without the aggressor
        (106.3 to 107.9 cycles without it, 117.9 to 120.8 with it), and every
        victim gets 96.7 to 97.3% of its demand (99.4 to 99.7% without it), so
-       the target is met. This run was made on this version with sub-queues
-       of 14 entries, before the last change to how the migration engine
-       takes a request of a host at its slot limit. The aggressor is delivered
+       the target is met. This run was made on the RTL of release 1.1 (239 s)
+       and gave the same figures as a run before its last two changes, the
+       sub-queue RAMs and a request's wait for a draining slot. The aggressor
+       is delivered
        0.155 reads a cycle. Per stage, with the aggressor against without it:
        request to bank grant 15.4 to 17.8 against 6.7 to 7.7 cycles, bank
        grant to translated queue 5.0 in both, translated queue to AR 8.3 to
@@ -105,20 +106,18 @@ data corruption or hang.
        known.
    * - Clock of the large build
      - Limitation
-     - ``make synth`` meets the 2.5 ns clock at the slow corner with 33 ps to
-       spare by the synthesis estimate of the layout on the RTL of this
-       version before the last change to the migration engine's request
-       register (not synthesized), whose latest path runs from the count of host 1's ingress
-       queue to the page stage of its decoder, and with 86 ps on the RTL of
-       release 1.0. The estimate report lists up to four latest paths of each kind,
-       and the five with the least slack are these: from the read index of
-       host 5's ingress queue to the page stage of its decoder (85.7 ps),
-       from the count of the ingress queue to the page stage of the decoder
-       of host 4 (86.6 ps) and of host 2 (91.3 ps), from the command register
-       of the policy engine to its reservation sum of the other hosts
-       (94.5 ps), and from the APB address to the read data register
-       (146.4 ps). Under ideal clocks and without the buffers that placement
-       adds, 154,468 endpoints miss and the worst by 6,862 ps, on nets that
+     - ``make synth`` meets the 2.5 ns clock at the slow corner with 43 ps to
+       spare by the synthesis estimate of the layout on the RTL of release
+       1.1, and with 86 ps on the RTL of release 1.0. The estimate report
+       lists up to four latest paths of each kind, and the ones with the least
+       slack are these: from the count of host 2's ingress queue to the page
+       stage of its decoder (42.8 ps), from the translation op register of a
+       bank's lookup to its translated request register (44.7 ps), from the
+       read op register of a bank's lookup to its selected line (53.0 ps),
+       from the count of host 1's ingress queue to the page stage of its
+       decoder (54.6 ps), and from the APB address to the read data register
+       (145.6 ps). Under ideal clocks and without the buffers that placement
+       adds, 118,165 endpoints miss and the worst by 5,744 ps, on nets that
        drive many pins. A run of an earlier state, before the remap store
        could write a registered line change to its RAMs at once and before
        the walker offered table reads by host, missed by 78 ps on a path from
@@ -132,18 +131,19 @@ data corruption or hang.
        ``make synth``.
    * - Size of the large build
      - Observation
-     - 2.93 million cells, 0.65 million registers and 718,000 um2, of which
-       317,000 um2 are 904 macros, by ``make synth`` on the RTL of this
-       version, and 2.75 million cells on the RTL of release 1.0. The
-       translated sub-queues of 14 entries hold 502,163 cells and 133,440
-       registers in flops. The figures that follow are those of release
-       1.0. The remap banks with their walkers make 37.6% of the cells, the
-       channels 34.6% and the hot tracker 9.3%. The eight host egresses make
-       6.4% of the cells and 6.8% of the area outside the macros. The rough
-       count that synthesis prints while it runs puts 47% of the gates in the
-       read of the egress response queue, but it counts each of the 256
-       constant-index reads of the head select as a read of its own, and does
-       not hold for the netlist. *Implementation*, *Synthesis by unit* gives
+     - 2.69 million cells, 0.56 million registers and 693,000 um2, of which
+       335,000 um2 are 968 macros, by ``make synth`` on the RTL of release
+       1.1, and 2.75 million cells on the RTL of release 1.0. The translated
+       sub-queues hold 245,060 cells and 34,176 registers, their bodies in 64
+       register-file macros (502,163 cells and 133,440 registers with the
+       bodies in flops). The remap banks with their walkers make 38.2% of the
+       cells, the channels 33.1% and the hot tracker 9.5%. The eight host
+       egresses make 6.6% of the cells and 7.1% of the area outside the
+       macros. The rough count that synthesis prints while it runs puts 48%
+       of the gates in the read of the egress response queue, but it counts
+       each of the 256 constant-index reads of the head select as a read of
+       its own, and does not hold for the netlist. *Implementation*,
+       *Synthesis by unit* gives
        every unit and the arrays that stay in flops.
    * - Gaps of the formal proofs
      - Limitation

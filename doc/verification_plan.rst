@@ -1006,17 +1006,20 @@ and the wall and CPU seconds of every build and test to
    * - Figure
      - Measured
    * - Lines of ``rtl/*.sv``
-     - 98.8% (1,298 of 1,314)
+     - 98.8% (1,308 of 1,324)
    * - Branches of ``rtl/*.sv``
-     - 97.9% (1,524 of 1,556)
+     - 97.9% (1,539 of 1,572)
    * - Cover points hit
-     - 38 of 38
+     - 40 of 40
    * - Tests run, on 8 instrumented builds
-     - 32 of 85, every one passing its checks on Verilator
+     - 33 of 89; the two listed known issues among them
+       (``gx_top_slots16_large``, ``gx_top_alone_then_all_small``) fail their
+       figure checks as they do on the simulator, and every other test passes
    * - CPU seconds (verilate, compile, run)
-     - 3,244 (191, 1,772, 1,281)
+     - 2,736 (133, 1,422, 1,181)
    * - Wall time in ``bash .ci/run``, ``JOBS=4`` beside the other steps
-     - 1,897 s
+     - 2,566 s, on the release 1.1 commit, on a machine shared with the
+       equivalence proof
 
 Coverage in CI
 ~~~~~~~~~~~~~~
