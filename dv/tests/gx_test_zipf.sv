@@ -1,4 +1,21 @@
 // Share of Zipf reads served from the near tier
+//
+// Every host read is counted once, when its R beat completes on a channel. A read with qos 0
+// on a near channel is served from near, and one on a far channel from far. The test learns
+// the page of every frame from the copies it sees (the data of a qos 1 read of a frame, written
+// back by a qos 1 write to another frame), so each read is charged to its host and page. A far
+// read falls in exactly one of these classes, taken in this order when its AR is accepted:
+//
+//   first epoch  the test has not yet seen EPOCH advance, so no histogram exists
+//   moving       the policy engine has requested a promotion of the page, and the page is not
+//                known to be far again: the request waits for a slot or its copy, or the read
+//                was translated before the commit and reached the channel after it
+//   demoted      the page is far after a committed demotion
+//   not chosen   every other far read: the page was never promoted, or its promotions ended
+//                without a commit
+//
+// Not chosen reads are further split by whether the page lies in the quota's hot set, the
+// hottest pages by Zipf rank that fit the host's cap.
 
 // Page and line numbers mix 32- and 64-bit integers on purpose.
 /* verilator lint_off WIDTHEXPAND */
@@ -61,6 +78,7 @@ module gx_test_zipf;
     longint unsigned demotions;
     longint unsigned swaps;
     longint unsigned hot_promotions;
+    longint unsigned quota_promotions;
     longint unsigned committed_near;
     longint unsigned committed_far;
     longint unsigned samples;
@@ -69,10 +87,64 @@ module gx_test_zipf;
   } tally_t;
 
   bit counting;
+  longint unsigned total_near;
+  longint unsigned total_far;
   tally_t tally[GX_MAX_HOSTS];
   longint unsigned rank_of_page[GX_MAX_HOSTS][];
   bit near_page[GX_MAX_HOSTS][];
   longint unsigned near_count[GX_MAX_HOSTS];
+  longint unsigned near_quota_count[GX_MAX_HOSTS];
+  longint unsigned quota_set;
+
+  // Host reads by tier, and far reads by cause
+  typedef enum int unsigned {
+    FAR_FIRST_EPOCH,
+    FAR_MOVING,
+    FAR_DEMOTED,
+    FAR_NOT_CHOSEN,
+    FAR_CAUSES
+  } far_cause_e;
+
+  typedef enum logic [1:0] {
+    PAGE_FAR,
+    PAGE_MOVING,
+    PAGE_NEAR,
+    PAGE_DEMOTED
+  } page_state_e;
+
+  typedef struct {
+    longint unsigned near;
+    longint unsigned far;
+    longint unsigned cause[FAR_CAUSES];
+    longint unsigned not_chosen_in_quota;
+  } reads_t;
+
+  // What the AR of a host read left for its R beat
+  typedef struct {
+    bit valid;
+    int unsigned host;
+    bit near;
+    far_cause_e cause;
+    bit in_quota;
+  } read_note_t;
+
+  typedef struct {
+    caddr_t caddr;
+    bit class_traffic;
+  } write_address_t;
+
+  bit first_epoch;
+  page_state_e page_state[GX_MAX_HOSTS][];
+  bit page_demoted[GX_MAX_HOSTS][];
+  reads_t epoch_reads[GX_MAX_HOSTS];
+  reads_t run_reads[GX_MAX_HOSTS];
+  read_note_t read_notes[TB_CHANNELS][1 << GX_AXI_ID_W];
+  longint frame_owner[longint unsigned];
+  longint copy_owner[logic [63:0]];
+  write_address_t write_addresses[TB_CHANNELS][$];
+  logic [63:0] write_words[TB_CHANNELS][$];
+  longint unsigned unknown_frames;
+  longint unsigned unmatched_copies;
 
   // Size of the run, full with +zipf_full and reduced otherwise
   function automatic plan_t choose_size();
@@ -98,6 +170,7 @@ module gx_test_zipf;
   function automatic void choose_policy();
     longint unsigned copy_cycles = 2 * plan.hosts * hot_set * GX_LINES_PER_PAGE / WARM_EPOCHS;
     plan.cap = plan.pages / 2;
+    quota_set = (plan.cap < plan.pages) ? plan.cap : plan.pages;
     plan.budget = (hot_set < 65_535) ? hot_set : 65_535;
     plan.epoch_log2 = 12;
     while ((64'h1 << plan.epoch_log2) < copy_cycles && plan.epoch_log2 < 26) plan.epoch_log2++;
@@ -127,7 +200,10 @@ module gx_test_zipf;
       end
       rank_of_page[host] = new[plan.pages];
       near_page[host] = new[plan.pages];
+      page_state[host] = new[plan.pages];
+      page_demoted[host] = new[plan.pages];
       near_count[host] = 0;
+      near_quota_count[host] = 0;
       for (longint unsigned rank = 0; rank < plan.pages; rank++) begin
         rank_of_page[host][page_of_rank[host][rank]] = rank;
       end
@@ -248,6 +324,8 @@ module gx_test_zipf;
           page = tb.u_dut.u_top.u_policy.u_auto.issue.page - host * plan.pages;
           tally[host].promotions++;
           if (rank_of_page[host][page] < hot_set) tally[host].hot_promotions++;
+          if (rank_of_page[host][page] < quota_set) tally[host].quota_promotions++;
+          page_state[host][page] = PAGE_MOVING;
         end else if (tb.u_dut.u_top.u_policy.u_auto.hold_kind == 2) begin
           tally[host].swaps++;
         end else begin
@@ -261,23 +339,196 @@ module gx_test_zipf;
         end
       end
     end
-    if (tb.u_dut.u_top.u_policy.done_valid && tb.u_dut.u_top.u_policy.done_committed) begin
+    if (tb.u_dut.u_top.u_policy.done_valid) begin
       host = tb.u_dut.u_top.u_policy.done_host;
       page = tb.u_dut.u_top.u_policy.done.page - host * plan.pages;
       if (host < plan.hosts && page < plan.pages) begin
-        if (tb.u_dut.u_top.u_policy.done_tier == GX_TIER_NEAR) begin
-          if (!near_page[host][page]) near_count[host]++;
-          near_page[host][page] = 1'b1;
-          tally[host].committed_near++;
-        end else begin
-          if (near_page[host][page]) near_count[host]--;
-          near_page[host][page] = 1'b0;
-          tally[host].committed_far++;
+        if (tb.u_dut.u_top.u_policy.done_committed) begin
+          if (tb.u_dut.u_top.u_policy.done_tier == GX_TIER_NEAR) begin
+            if (!near_page[host][page]) begin
+              near_count[host]++;
+              if (rank_of_page[host][page] < quota_set) near_quota_count[host]++;
+            end
+            near_page[host][page] = 1'b1;
+            page_state[host][page] = PAGE_NEAR;
+            tally[host].committed_near++;
+          end else begin
+            if (near_page[host][page]) begin
+              near_count[host]--;
+              if (rank_of_page[host][page] < quota_set) near_quota_count[host]--;
+            end
+            near_page[host][page] = 1'b0;
+            page_state[host][page] = PAGE_DEMOTED;
+            page_demoted[host][page] = 1'b1;
+            tally[host].committed_far++;
+          end
+        end else if (tb.u_dut.u_top.u_policy.done.status == GX_MDONE_IN_PLACE) begin
+          if (tb.u_dut.u_top.u_policy.done_tier == GX_TIER_NEAR) page_state[host][page] = PAGE_NEAR;
+        end else if (page_state[host][page] == PAGE_MOVING) begin
+          // Put a page whose promotion failed back where it was
+          page_state[host][page] = page_demoted[host][page] ? PAGE_DEMOTED : PAGE_FAR;
         end
       end
     end
   end
 `endif
+
+  // Frame of a channel line, keyed by tier, or -1 outside the frames
+  function automatic longint frame_key(int channel, caddr_t caddr);
+    bit is_near = channel < TB_NEAR_CHANS;
+    longint unsigned chans = is_near ? TB_NEAR_CHANS : TB_FAR_CHANS;
+    longint unsigned index = is_near ? channel : channel - TB_NEAR_CHANS;
+    longint unsigned base = is_near ? setup.near_base : setup.far_base;
+    longint unsigned frames = is_near ? setup.near_frames : setup.far_frames;
+    longint unsigned row = 64'(caddr) >> GX_LINE_W;
+    longint unsigned frame;
+    if (row < base) return -1;
+    frame = (row - base) * chans + index;
+    if (frame >= frames) return -1;
+    return longint'({is_near, 40'(frame)});
+  endfunction
+
+  // Pool page held by a frame: the last page copied into it, else the page table-init put there
+  function automatic longint frame_page(longint key);
+    if (key < 0) return -1;
+    if (frame_owner.exists(key)) return frame_owner[key];
+    if (key < (longint'(1) << 40) && key < longint'(setup.pool_pages)) return key;
+    return -1;
+  endfunction
+
+  function automatic far_cause_e far_cause(int host, longint unsigned page);
+    if (first_epoch) return FAR_FIRST_EPOCH;
+    case (page_state[host][page])
+      PAGE_MOVING, PAGE_NEAR: return FAR_MOVING;
+      PAGE_DEMOTED: return FAR_DEMOTED;
+      default: return FAR_NOT_CHOSEN;
+    endcase
+  endfunction
+
+  // Note a host read at its AR, and the page of a copy read by its first data word
+  function automatic void take_read(int channel, gx_axi_ax_t ar);
+    caddr_t caddr = caddr_t'(ar.addr >> GX_LINE_OFFSET_W);
+    longint owner = frame_page(frame_key(channel, caddr));
+    read_note_t entry = '{default: 0, cause: FAR_NOT_CHOSEN};
+    line_t data;
+    if (ar.qos != 0) begin
+      if (owner >= 0) begin
+        data = mem[channel].read_line(caddr);
+        copy_owner[data[63:0]] = owner;
+      end
+      return;
+    end
+    entry.valid = 1'b1;
+    entry.near  = channel < TB_NEAR_CHANS;
+    entry.host  = GX_MAX_HOSTS;
+    if (owner < 0 || longint'(owner / plan.pages) >= longint'(plan.hosts)) begin
+      unknown_frames++;
+    end else begin
+      entry.host = owner / plan.pages;
+      if (!entry.near) begin
+        entry.cause = far_cause(entry.host, owner % plan.pages);
+        entry.in_quota = rank_of_page[entry.host][owner%plan.pages] < quota_set;
+      end
+    end
+    read_notes[channel][ar.id] = entry;
+  endfunction
+
+  // Count a host read when its R beat completes
+  function automatic void count_read(int channel, logic [GX_AXI_ID_W-1:0] id);
+    read_note_t entry = read_notes[channel][id];
+    if (!entry.valid) return;
+    read_notes[channel][id].valid = 1'b0;
+    if (entry.near) begin
+      total_near++;
+      if (entry.host < GX_MAX_HOSTS) begin
+        epoch_reads[entry.host].near++;
+        run_reads[entry.host].near++;
+      end
+      return;
+    end
+    total_far++;
+    if (entry.host >= GX_MAX_HOSTS) return;
+    epoch_reads[entry.host].far++;
+    epoch_reads[entry.host].cause[entry.cause]++;
+    run_reads[entry.host].far++;
+    run_reads[entry.host].cause[entry.cause]++;
+    if (entry.cause == FAR_NOT_CHOSEN && entry.in_quota) begin
+      epoch_reads[entry.host].not_chosen_in_quota++;
+      run_reads[entry.host].not_chosen_in_quota++;
+    end
+  endfunction
+
+  // Give a frame the page of the copy data written into it
+  function automatic void land_copy(int channel, write_address_t address, logic [63:0] word);
+    longint key;
+    if (!address.class_traffic) return;
+    key = frame_key(channel, address.caddr);
+    if (key < 0) return;
+    if (copy_owner.exists(word)) begin
+      frame_owner[key] = copy_owner[word];
+      copy_owner.delete(word);
+    end else begin
+      unmatched_copies++;
+    end
+  endfunction
+
+  // Watch every channel's handshakes, sampled before the edge as the memory models see them
+  always @(posedge tb.clk) begin
+    gx_axi_req_t request;
+    gx_axi_rsp_t response;
+    if (counting) begin
+      for (int channel = 0; channel < TB_CHANNELS; channel++) begin
+        request  = tb.axi_req[channel];
+        response = tb.axi_rsp[channel];
+        if (request.ar_valid && response.ar_ready) take_read(channel, request.ar);
+        if (request.aw_valid && response.aw_ready) begin
+          write_addresses[channel].push_back(
+              '{caddr_t'(request.aw.addr >> GX_LINE_OFFSET_W), request.aw.qos != 0});
+        end
+        if (request.w_valid && response.w_ready) write_words[channel].push_back(request.w.data[63:0]);
+        while (write_addresses[channel].size() > 0 && write_words[channel].size() > 0) begin
+          land_copy(channel, write_addresses[channel].pop_front(), write_words[channel].pop_front());
+        end
+        if (response.r_valid && request.r_ready) count_read(channel, response.r.id);
+      end
+    end
+  end
+
+  // Report one host's reads of the epoch, then start its counts again
+  task automatic report_reads(int host, int unsigned epoch_number);
+    reads_t value = epoch_reads[host];
+    longint unsigned reads = value.near + value.far;
+    note($sformatf(
+         {
+           "epoch %0d host %0d: %0d reads, %0d near (%0.1f%%), %0d far: first epoch %0d, ",
+           "moving %0d, demoted %0d, not chosen %0d (%0d in the quota's hot set)"
+         },
+         epoch_number,
+         host,
+         reads,
+         value.near,
+         (reads == 0) ? 0.0 : 100.0 * real'(value.near) / real'(reads),
+         value.far,
+         value.cause[FAR_FIRST_EPOCH],
+         value.cause[FAR_MOVING],
+         value.cause[FAR_DEMOTED],
+         value.cause[FAR_NOT_CHOSEN],
+         value.not_chosen_in_quota
+         ));
+    note($sformatf(
+         "epoch %0d host %0d: %0d of the %0d pages of the quota's hot set near, %0d promoted in the epoch",
+         epoch_number,
+         host,
+         near_quota_count[host],
+         quota_set,
+         tally[host].quota_promotions
+         ));
+    void'(expect_true(
+        value.cause[FAR_FIRST_EPOCH] + value.cause[FAR_MOVING] + value.cause[FAR_DEMOTED] +
+        value.cause[FAR_NOT_CHOSEN] == value.far,
+        $sformatf("epoch %0d host %0d: far read classes do not add up", epoch_number, host)));
+    epoch_reads[host] = '{default: 0, cause: '{default: 0}};
+  endtask
 
   // Report one host's epoch, then start its counts again
   task automatic report_host(int host, int unsigned epoch_number);
@@ -381,10 +632,14 @@ module gx_test_zipf;
     logic [31:0] occupancy;
     int unsigned advances = 0;
     longint unsigned start_cycle;
-    longint unsigned window_start_reads;
+    longint unsigned window_start_responses;
     longint unsigned window_start_near;
+    longint unsigned window_start_far;
+    longint unsigned window_start_frame_reads;
+    longint unsigned responses;
     longint unsigned reads;
     longint unsigned near;
+    longint unsigned frame_reads;
     real share;
     env.cycles(1);
     plan = choose_size();
@@ -414,6 +669,22 @@ module gx_test_zipf;
          100.0 * best_share()
          ));
     setup = zipf_setup();
+    for (int host = 0; host < plan.hosts; host++) begin
+      note($sformatf(
+           "host %0d quota: reserve %0d, cap %0d, budget %0d an epoch, slot limit %0d, weight %0d",
+           host,
+           setup.reserve[host],
+           setup.cap[host],
+           setup.budget[host],
+           setup.slot_limit[host],
+           setup.weight[host]
+           ));
+    end
+    note($sformatf(
+         "initial placement: every page far in its own frame, %0d near frames free, %0d far frames",
+         setup.near_frames,
+         setup.far_frames
+         ));
     model.keep_read_lines = 1'b0;
     tb.cycle_limit = 64'(WARM_EPOCHS + plan.window_epochs + 4) << plan.epoch_log2;
     if (tb.cycle_limit < 2_000_000) tb.cycle_limit = 2_000_000;
@@ -429,10 +700,27 @@ module gx_test_zipf;
     env.reg_write(SCAN_INTERVAL, plan.scan_interval);
     env.reg_write(POLICY_CTRL, 32'h1 << POLICY_PROMOTE);
 
+    // Clear the counts and the frame owners
+    for (int host = 0; host < GX_MAX_HOSTS; host++) begin
+      tally[host] = '{default: 0, outcome: '{default: 0}};
+      epoch_reads[host] = '{default: 0, cause: '{default: 0}};
+      run_reads[host] = '{default: 0, cause: '{default: 0}};
+    end
+    for (int channel = 0; channel < TB_CHANNELS; channel++) begin
+      for (int id = 0; id < (1 << GX_AXI_ID_W); id++) read_notes[channel][id].valid = 1'b0;
+      write_addresses[channel].delete();
+      write_words[channel].delete();
+    end
+    frame_owner.delete();
+    copy_owner.delete();
+    total_near = 0;
+    total_far = 0;
+    unknown_frames = 0;
+    unmatched_copies = 0;
+    first_epoch = 1'b1;
+
     // Eight epochs of warm-up, then the measured window
     feeding = 1'b1;
-    for (int host = 0; host < GX_MAX_HOSTS; host++)
-      tally[host] = '{default: 0, outcome: '{default: 0}};
     counting = 1'b1;
     fork
       feeder();
@@ -440,36 +728,50 @@ module gx_test_zipf;
     env.reg_read(EPOCH, epoch_seen);
     start_cycle = cycle;
     while (advances < WARM_EPOCHS + plan.window_epochs) begin
-      env.cycles(1 << (plan.epoch_log2 - 4));
+      env.cycles(1 << (plan.epoch_log2 - 8));
       env.reg_read(EPOCH, epoch);
       if (epoch == epoch_seen) continue;
+      first_epoch = 1'b0;
       advances += (epoch - epoch_seen) & 32'h3;
       epoch_seen = epoch;
-      reads = host_reads();
-      near = near_reads();
+      responses = host_reads();
+      frame_reads = near_reads();
+      note($sformatf(
+           "epoch %0d: %0d reads completed on the channels, %0d near (%0.1f%%), %0d far, %0d responses",
+           advances,
+           total_near + total_far,
+           total_near,
+           (total_near + total_far == 0) ? 0.0 :
+               100.0 * real'(total_near) / real'(total_near + total_far),
+           total_far,
+           responses
+           ));
       for (int host = 0; host < plan.hosts; host++) begin
         env.reg_read(host_status(host, HOST_NEAR_OCCUPANCY), occupancy);
         model.check_occupancy("Zipf reads", host, occupancy);
         if (host == 0) begin
           note($sformatf(
-               "epoch %0d: %0d reads, %0d from near, host 0 holds %0d near pages",
+               "epoch %0d: host 0 holds %0d near pages",
                advances,
-               reads,
-               near,
                occupancy
                ));
         end
+        report_reads(host, advances);
         report_host(host, advances);
       end
       if (advances == WARM_EPOCHS) begin
-        window_start_reads = reads;
-        window_start_near  = near;
+        window_start_responses = responses;
+        window_start_near = total_near;
+        window_start_far = total_far;
+        window_start_frame_reads = frame_reads;
       end
     end
     feeding = 1'b0;
     wait (feeder_done);
-    reads = host_reads() - window_start_reads;
-    near  = near_reads() - window_start_near;
+    responses = host_reads() - window_start_responses;
+    near = total_near - window_start_near;
+    reads = near + total_far - window_start_far;
+    frame_reads = near_reads() - window_start_frame_reads;
     share = (reads == 0) ? 0.0 : real'(near) / real'(reads);
     note($sformatf(
          "after %0d epochs: %0d of %0d reads served from near, %0.1f%% (target %0.0f%%), %0d cycles",
@@ -480,7 +782,32 @@ module gx_test_zipf;
          100.0 * NEAR_TARGET,
          cycle - start_cycle
          ));
+    note($sformatf(
+         "in the window: %0d responses to the hosts, %0d reads of near frames of any class",
+         responses,
+         frame_reads
+         ));
+    for (int host = 0; host < plan.hosts; host++) begin
+      reads_t value = run_reads[host];
+      note($sformatf(
+           "run host %0d: %0d near, %0d far: first epoch %0d, moving %0d, demoted %0d, not chosen %0d (%0d in the quota's hot set)",
+           host,
+           value.near,
+           value.far,
+           value.cause[FAR_FIRST_EPOCH],
+           value.cause[FAR_MOVING],
+           value.cause[FAR_DEMOTED],
+           value.cause[FAR_NOT_CHOSEN],
+           value.not_chosen_in_quota
+           ));
+    end
     void'(expect_true(reads > 0, "no reads in the measured window"));
+    void'(expect_true(
+        unknown_frames == 0,
+        $sformatf("%0d host reads of frames whose page the test did not know", unknown_frames)));
+    void'(expect_true(
+        unmatched_copies == 0,
+        $sformatf("%0d copy writes whose data no copy read had fetched", unmatched_copies)));
     void'(expect_true(
         share >= NEAR_TARGET,
         $sformatf(
