@@ -52,22 +52,23 @@ data corruption or hang.
        models* lists the decisions those runs fixed. The interface
        specification, the registers and the RTL do not have the feature yet.
    * - Zipf target at full size
-     - Missed target
-     - At full size, measured before the copies were moved onto pool
-       trackers, one host of 65,536 pages on the large build was served 73.8%
-       from near after eight epochs (``make perf``,
-       ``gx_top_zipf_full_one_large``), and two hosts on the small build 58.7%
-       (``gx_top_zipf_full_small``), against a target of 85%. Neither run has
-       been repeated on the integrated design, whose faster copies brought the
-       reduced test ``gx_top_zipf_large`` (two hosts of 1,024 pages, epochs of
-       2^14 cycles) from 76.6% to 88.7%. Before the copy change most of the
-       loss was the number of pages moved: the flight table was full for 94%
-       to 99% of every epoch, so promotions waited for copies to end. The
-       first epoch promotes almost nothing, because no histogram exists until
-       it ends. The choice of pages cost 6.1 points at full size (73.9% and
-       80.0% with 7,048 pages), because a page of rank 12,000 is sampled
-       about once in eight epochs and the sketch of a single epoch cannot
-       rank it. The eight-host full size has not been run.
+     - Missed target, failing tests
+     - The full-size Zipf tests of ``make perf`` check the 85% target, and
+       those that miss it are marked as known issues in
+       ``dv/tests/top.list``. One host of
+       65,536 pages on the large build is at the edge of the target: 85.7%
+       with its listed seed (``gx_top_zipf_full_one_large``, which passes) and
+       84.9% with ``SEED=11``. Two hosts on the small build get 73.7% with
+       epochs of 2^18 cycles (``gx_top_zipf_full_small``) and 81.3% with 2^19
+       (``gx_top_zipf_full_small_epoch19``). The eight-host full size
+       (``gx_top_zipf_full_large``, epochs of 2^21 cycles) runs for over two
+       hours and had not finished when these figures were written. The
+       reduced test ``gx_top_zipf_large`` passes with 88.6%.
+       Almost every far read is of a page that was never promoted, and the
+       largest part of that loss is the count of pages moved, which copy
+       supply sets. *Microarchitecture*, *Zipf reads at full size* gives the
+       read classes, the split of the loss and the RTL changes that would
+       reduce it.
    * - Copy rate
      - Observation
      - In ``gx_top_commands_large``, 64 pins with eight commands queued took

@@ -698,6 +698,175 @@ rising bound or to an epoch advance. Otherwise the demotion would spend budget
 with no promotion to follow. A different page kept in its place keeps the swap
 going. The taken cold page is dropped like any other that is no longer needed.
 
+Zipf reads at full size
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The target is that at least 85% of host reads are served from the near tier
+after eight epochs, with Zipf 0.99 reads over 65,536 pages per host and a hot
+set that fits the quota. The ``zipf`` test measures it over the ninth epoch.
+You run the full-size cases with ``make perf`` (the ``gx_top_zipf_full_*``
+entries of ``dv/tests/top.list``).
+
+Every run uses the settings below. Each host's Zipf ranks are a random
+permutation of its pages, and a read picks a random line of its page.
+
+.. list-table:: Settings of the full-size runs
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Pages a host
+     - 65,536, every one far in its own frame after table-init, with the near
+       tier empty
+   * - Read rate
+     - a read in 12% of cycles for each host, with at most 8 queued
+   * - ``SAMPLE_LOG2``
+     - 1 (one far access in two sampled)
+   * - ``SCAN_INTERVAL``
+     - 256
+   * - ``POLICY_CTRL``
+     - ``PROMOTE`` only, so no swaps
+   * - ``CLASS_SHARE``
+     - 2,048
+   * - Quota of every host
+     - reservation 0, cap 32,768, budget 12,389 an epoch, no slot limit,
+       weight 1
+   * - Epoch
+     - 2^18 cycles with one host, 2^21 with eight (long enough to copy the
+       hot set of every host twice in eight epochs at one line a cycle); the
+       small build runs 2^18 and 2^19
+
+The hottest 12,389 pages of a host take 85% of its reads. The quota's hot set
+is the 32,768 hottest pages, the most the cap lets a host hold near, and it
+takes 93.7%. The other 6.3% of reads are far under any placement.
+
+Read classes
+^^^^^^^^^^^^
+
+The test counts a host read when its R beat completes on a channel, and
+takes a read with ``qos`` 0 on a near channel as served from near and one on
+a far channel as served from far. It finds the page of each read from the
+frame it addresses. A frame holds the page that table-init placed there until
+a copy writes it, and the test learns the page of a copy from the data of the
+class read that fetched it. Every far read falls in exactly one class, decided
+when its AR is accepted, in this order:
+
+.. list-table:: Classes of far reads
+   :header-rows: 1
+
+   * - Class
+     - Reads it holds
+   * - First epoch
+     - Every far read before the test sees ``EPOCH`` advance for the first
+       time (it polls every 1/256 of an epoch). No histogram exists then, and
+       the threshold is 16, so nothing is promoted.
+   * - Moving
+     - Reads of a page whose promotion the policy engine has requested and
+       that is not known to be far again. The request waits for its copy or
+       is being copied, or the read was translated before the commit and
+       reached the channel after it.
+   * - Demoted
+     - Reads of a page that is far after a committed demotion
+   * - Not chosen
+     - Every other far read. The page was never promoted, or its promotions
+       ended without a commit. These reads are split again by whether the
+       page lies in the quota's hot set.
+
+The classes add up to the far reads of each host and epoch, and the test
+fails if they do not. Reads of the first epoch never fall in the measured
+window, but the epoch promotes almost nothing, so it delays every later
+promotion by one epoch.
+
+The not-chosen reads of the quota's hot set have two causes, which the test
+separates per host and epoch by comparing the share of reads that its N near
+pages take with the share the hottest N pages would take. The gap between the
+two is the choice loss, which comes from promoting colder pages than the
+hottest. The gap between the hottest N pages and the quota's hot set (93.7%) is
+the count loss, which comes from moving too few pages.
+
+Results
+^^^^^^^
+
+.. list-table:: Full-size runs (ninth epoch)
+   :header-rows: 1
+
+   * - Make target (test)
+     - Build, hosts, epoch
+     - Served from near
+     - Far reads of host 0 by class
+     - Near pages of host 0, share of its reads, hottest of that number
+     - Wall time
+   * - ``make perf`` (``gx_top_zipf_full_one_large``)
+     - large, 1, 2^18
+     - 85.7% (26,118 of 30,467); 84.9% with ``SEED=11``
+     - 4,349: moving 10, not chosen 4,339 (2,797 in the quota's hot set)
+     - 21,581, 85.7%, 90.0%
+     - 15 min
+   * - ``make perf PERF_TESTS=gx_top_zipf_full_small``
+     - small, 2, 2^18
+     - 73.7% (46,254 of 62,734)
+     - 8,240: moving 2, not chosen 8,238 (6,402 in the quota's hot set)
+     - 7,951, 74.4%, 81.0%
+     - 8 min
+   * - ``make perf PERF_TESTS=gx_top_zipf_full_small_epoch19``
+     - small, 2, 2^19
+     - 81.3% (102,506 of 126,013)
+     - 11,811: moving 2, not chosen 11,809 (8,188 in the quota's hot set)
+     - 15,806, 82.1%, 87.2%
+     - 10 min
+
+No run demoted a page, and no host had more than 10 reads of moving pages in
+the ninth epoch. The loss is almost all in pages that were not chosen, and the
+split of the last epoch is as follows, in points of host 0's reads.
+
+.. list-table:: Loss split at the end of the ninth epoch
+   :header-rows: 1
+
+   * - Run
+     - Outside the quota
+     - Count loss
+     - Choice loss
+   * - Large build, one host
+     - 6.3
+     - 3.7
+     - 4.3
+   * - Small build, two hosts, 2^18
+     - 6.3
+     - 12.7
+     - 6.6
+   * - Small build, two hosts, 2^19
+     - 6.3
+     - 6.5
+     - 5.1
+
+The count of pages moved is set by copy supply. From the second epoch on, the
+best candidate of each host waited with the flight table full for 78 to 82%
+of the cycles of each epoch on the large build (epochs 2 to 6, falling to 50%,
+3% and 0.1% in epochs 7 to 9) and for 92% of every epoch on the small build. The
+large build moved about 2,800 pages an epoch, 68% of what its two far
+channels could read at the class limit of one transfer every two cycles. The
+small build moved about 1,980 an epoch for its two hosts together, 97% of what
+its single near channel can write at that limit, so at 2^18 it can never hold
+more than about 8,200 pages a host (81.3% of reads with a perfect choice).
+With the copies no longer the limit, the last epochs of the large build
+promoted about one page per far sample, so their supply of candidates, and not
+the choice among them, set the pace.
+
+The first epoch costs one epoch of promotions, about 2,800 pages on the large
+build with one host (about 1 point) and 1,000 pages a host on the small build
+(1.1 points).
+
+The largest loss is the count of pages moved, that is copy supply. On the
+small build it is the class limit of the near channel, which only a class
+rate above one transfer every two cycles per direction would lift. On the
+large build the 16 migration slots use about two thirds of that limit, and
+more slots in flight or a shorter fixed cost per migration would move up to
+4,096 pages an epoch, enough to fill the quota's hot set of one host within
+the eight epochs. A starting threshold for the first epoch adds one epoch of
+promotions for about a point. Counts kept across epochs with a decay, or a
+higher sample rate, would reduce the choice loss and raise the supply of
+candidates in the last epochs.
+
 Channel
 -------
 

@@ -353,11 +353,14 @@ from the test name. Random stimulus comes from ``$urandom`` of that seed.
      - Zipf 0.99 reads with automatic promotion, and the share of reads
        served from the near tier after eight epochs, counted at the near
        channels. It runs two hosts of 1,024 pages by default and every host
-       with 65,536 pages with ``+zipf_full``. Every epoch it reports, for each
-       host, the promotions, demotions and swaps, the share of the host's
+       with 65,536 pages with ``+zipf_full``. Reads are counted as they
+       complete on the channels, by host and tier. Every epoch it reports,
+       for each host, the near and far reads with the far reads split by
+       cause, the promotions, demotions and swaps, the share of the host's
        reads that its near pages take against the hottest pages of the same
        number, and the hot candidates offered with the first reason that held
-       each back
+       each back. It also fails if the classes of far reads do not add up or
+       a read or copy reaches a frame whose page it cannot tell
    * - ``isolation``
      - Large build only. Victims' bandwidth and latency under an aggressor,
        their share of the near channels and the class share, as described in
@@ -1276,7 +1279,7 @@ self-tests also pass on Verilator, on both builds.
    * - ``zipf``
      - pass
      - not run in ``make test``
-     - 88.7% of reads served from near after eight epochs at the reduced
+     - 88.6% of reads served from near after eight epochs at the reduced
        size, target 85%
    * - ``share_change``
      - pass
@@ -1317,39 +1320,9 @@ The pass and fail entries of the table are those of ``make test`` run by
 runs of each test where it was last changed, except where the table says
 otherwise.
 
-The Zipf target was also measured at full size with ``make perf``, with
-65,536 pages and a cap of 32,768 for each host, sampling one far access in
-two, a class share of 2,048 and reads at 12% of cycles.
-
-.. list-table:: Zipf runs at full size
-   :header-rows: 1
-
-   * - Make target (test)
-     - Build, hosts
-     - Epoch
-     - Near pages a host
-     - Near share, hottest pages of that number
-     - Served from near
-   * - ``make perf`` (``gx_top_zipf_full_one_large``)
-     - large, 1
-     - 2^18 cycles
-     - 7,048
-     - 73.9%, 80.0%
-     - 73.8%
-   * - ``make perf PERF_TESTS=gx_top_zipf_full_small``
-     - small, 2
-     - 2^18 cycles
-     - 946
-     - 58.8% and 59.0%, 62.3%
-     - 58.7%
-
-Each run takes about 2.4 million cycles, 9 minutes on the small build and
-20 minutes on the large build on a loaded machine. The small build has one
-channel per tier, and its two hosts together gained about 1,900 near pages in
-eight epochs, against 7,048 for the one host of the large build. The large
-build with two or more hosts needs epochs of 2^19 cycles or more, and the full
-size with all eight hosts needs 2^21 cycles, about 19 million cycles in all.
-Neither has been run.
+The Zipf target is also measured at full size with ``make perf``. The
+settings, the figures of each run and the split of the loss are in
+*Microarchitecture*, *Zipf reads at full size*.
 
 ``init_state`` on both builds and ``reset`` on the large build also pass from a
 random initial state of the block, run by hand with the simulator's
