@@ -759,7 +759,7 @@ when its AR is accepted, in this order:
    * - First epoch
      - Every far read before the test sees ``EPOCH`` advance for the first
        time (it polls every 1/256 of an epoch). No histogram exists then, and
-       the threshold is 16, so nothing is promoted.
+       the threshold is 16, so no candidate qualifies.
    * - Moving
      - Reads of a page whose promotion the policy engine has requested and
        that is not known to be far again. The request waits for its copy or
@@ -846,8 +846,9 @@ of the cycles of each epoch on the large build (epochs 2 to 6, falling to 50%,
 large build moved about 2,800 pages an epoch, 68% of what its two far
 channels could read at the class limit of one transfer every two cycles. The
 small build moved about 1,980 an epoch for its two hosts together, 97% of what
-its single near channel can write at that limit, so at 2^18 it can never hold
-more than about 8,200 pages a host (81.3% of reads with a perfect choice).
+its single near channel can write at that limit, so eight epochs of 2^18
+cycles cannot move more than about 8,200 pages a host (81.3% of reads with a
+perfect choice).
 With the copies no longer the limit, the last epochs of the large build
 promoted about one page per far sample, so their supply of candidates, and not
 the choice among them, set the pace.
