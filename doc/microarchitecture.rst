@@ -815,6 +815,53 @@ Results
      - 15,806, 82.1%, 87.2%
      - 10 min
 
+The eight-host run (``make perf``, ``gx_top_zipf_full_large``) takes about
+13 minutes of wall time an epoch. Its hosts move in step, within four pages of
+each other at every epoch, and the table gives all hosts together.
+
+.. list-table:: Eight hosts on the large build, epochs of 2^21 cycles
+   :header-rows: 1
+
+   * - Epoch
+     - Served from near
+     - Far reads: moving, not chosen (in the quota's hot set)
+     - Near pages a host
+     - Share of reads of those pages, hottest of that number
+     - Promotions
+     - Flight table full
+   * - 2
+     - 56.8%
+     - 768, 869,529 (744,168)
+     - 2,797 to 2,800
+     - 64.5%, 71.8%
+     - 22,369
+     - 89%
+   * - 4
+     - 73.0%
+     - 69, 544,096 (421,893)
+     - 8,319 to 8,320
+     - 75.0%, 81.5%
+     - 22,149
+     - 90%
+   * - 6
+     - 79.4%
+     - 45, 413,831 (297,364)
+     - 13,794 to 13,796
+     - 80.6%, 86.0%
+     - 21,686
+     - 90%
+   * - 8
+     - 83.6%
+     - 25, 329,232 (219,245)
+     - 19,188 to 19,190
+     - 84.5%, 88.9%
+     - 21,484
+     - 90%
+
+Each epoch has about 2.01 million reads. The first epoch served 23 of its
+1,964,402 reads from near. Unlike the run with one host, the eight hosts stay
+limited by copies to the end, at about 2,700 pages a host an epoch.
+
 No run demoted a page, and no host had more than 10 reads of moving pages in
 the ninth epoch. The loss is almost all in pages that were not chosen, and the
 split of the last epoch is as follows, in points of host 0's reads.
