@@ -96,7 +96,7 @@ model:
 
 # Full-length measurements of the performance targets, outside CI
 # gx_top_zipf_full_large checks the Zipf target with every host at full size
-# and runs for hours. It is a listed known issue until the design meets it.
+# and runs for about two hours.
 PERF_TESTS ?= gx_top_isolation_full_large gx_top_zipf_full_one_large gx_top_zipf_full_large
 PERF_TIMEOUT ?= 14400
 

@@ -61,9 +61,9 @@ data corruption or hang.
        84.9% with ``SEED=11``. Two hosts on the small build get 73.7% with
        epochs of 2^18 cycles (``gx_top_zipf_full_small``) and 81.3% with 2^19
        (``gx_top_zipf_full_small_epoch19``). The eight-host full size
-       (``gx_top_zipf_full_large``, epochs of 2^21 cycles) runs for over two
-       hours and had not finished when these figures were written. The
-       reduced test ``gx_top_zipf_large`` passes with 88.6%.
+       (``gx_top_zipf_full_large``, epochs of 2^21 cycles, 118 minutes) passes
+       with 85.3%, also at the edge. The reduced test ``gx_top_zipf_large``
+       passes with 88.6%.
        Almost every far read is of a page that was never promoted, and the
        largest part of that loss is the count of pages moved, which copy
        supply sets. *Microarchitecture*, *Zipf reads at full size* gives the

@@ -815,8 +815,8 @@ Results
      - 15,806, 82.1%, 87.2%
      - 10 min
 
-The eight-host run (``make perf``, ``gx_top_zipf_full_large``) takes about
-13 minutes of wall time an epoch. Its hosts move in step, within four pages of
+The eight-host run (``make perf``, ``gx_top_zipf_full_large``) meets the
+target with 85.3% and took 118 minutes of wall time. Its hosts move in step, within four pages of
 each other at every epoch, and the table gives all hosts together.
 
 .. list-table:: Eight hosts on the large build, epochs of 2^21 cycles
@@ -857,6 +857,13 @@ each other at every epoch, and the table gives all hosts together.
      - 84.5%, 88.9%
      - 21,484
      - 90%
+   * - 9
+     - 85.3% (1,713,968 of 2,010,036)
+     - 20, 296,050 (190,063)
+     - 21,834 to 21,836
+     - 86.1%, 90.1%
+     - 21,168
+     - 90%
 
 Each epoch has about 2.01 million reads. The first epoch served 23 of its
 1,964,402 reads from near. Unlike the run with one host, the eight hosts stay
@@ -877,6 +884,10 @@ split of the last epoch is as follows, in points of host 0's reads.
      - 6.3
      - 3.7
      - 4.3
+   * - Large build, eight hosts (mean of the hosts)
+     - 6.3
+     - 3.6
+     - 4.0
    * - Small build, two hosts, 2^18
      - 6.3
      - 12.7
