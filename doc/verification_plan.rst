@@ -1161,20 +1161,19 @@ and the wall and CPU seconds of every build and test to
    * - Figure
      - Measured
    * - Lines of ``rtl/*.sv``
-     - 98.8% (1,308 of 1,324)
+     - 98.8% (1,331 of 1,347)
    * - Branches of ``rtl/*.sv``
-     - 97.9% (1,539 of 1,572)
+     - 97.9% (1,567 of 1,600)
    * - Cover points hit
-     - 40 of 40
-   * - Tests run, on 8 instrumented builds
-     - 33 of 89; the two listed known issues among them
+     - 72 of 72
+   * - Tests run, on 10 instrumented builds
+     - 35 of 91; the two listed known issues among them
        (``gx_top_slots16_large``, ``gx_top_alone_then_all_small``) fail their
        figure checks as they do on the simulator, and every other test passes
    * - CPU seconds (verilate, compile, run)
-     - 2,736 (133, 1,422, 1,181)
+     - 2,855 (170, 1,504, 1,181)
    * - Wall time in ``bash .ci/run``, ``JOBS=4`` beside the other steps
-     - 2,566 s, on the release 1.1 commit, on a machine shared with the
-       equivalence proof
+     - 1,870 s
 
 Coverage in CI
 ~~~~~~~~~~~~~~
