@@ -65,8 +65,14 @@ data corruption or hang.
        waits for a claimed far frame. The restart's abort is checked in the
        progress run of compressing demotions only, which has no data values,
        because the safety run does not finish in five minutes with it.
+       Of the RTL, the line compressor (``gx_comp_encode``) and the
+       decompressor (``gx_comp_decode``) are built and tested alone against
+       the reference model of the line codes (``gx_comp_encode_tb``,
+       ``gx_comp_decode_tb``, *Line compressor and decompressor* in the
+       microarchitecture), but no build connects them, so no shipped build
+       compresses a page, and lint reaches them only through their benches.
        The registers of the feature are unmapped in this release, and its
-       directed tests are planned, not written. When the registers are
+       top-level directed tests are planned, not written. When the registers are
        built, the unmapped accesses of ``gx_top_regs_*`` at 0x0024 and at
        host configuration offset 0x20 must move to addresses that stay free.
    * - Zipf target at full size
