@@ -70,7 +70,7 @@ data corruption or hang.
        the reference model of the line codes (``gx_comp_encode_tb``,
        ``gx_comp_decode_tb``, *Line compressor and decompressor* in the
        microarchitecture), but no build connects them, so no shipped build
-       compresses a page, and lint reaches them only through their benches.
+       compresses a page, and ``make lint`` does not check them.
        The registers of the feature are unmapped in this release, and its
        top-level directed tests are planned, not written. When the registers are
        built, the unmapped accesses of ``gx_top_regs_*`` at 0x0024 and at
