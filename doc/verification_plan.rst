@@ -1207,7 +1207,21 @@ the policy engine in ``zipf`` and the bank and channel arbiter probes of
      - Result
    * - ``gx_top_main_layout`` on the RTL
      - pass, 48,538 checks (74 s)
-   * - ``make gate-sim``
+   * - ``make gate-sim``, release 1.1
+     - pass on the synthesized netlist of release 1.1 (461,857 cells, the
+       netlist that ``make pnr`` laid out, byte for byte), 48,538 checks in
+       214 s, and the same 51 lines as the RTL run
+   * - ``make gate-reset``, release 1.1
+     - pass on the same netlist. All 19 control outputs are unknown before
+       reset and none is unknown in the 800 cycles after it
+   * - ``make equiv-synth``, release 1.1
+     - equivalent, 530 s on two threads
+   * - ``make equiv-routed``, release 1.1
+     - no answer, not a pass. A first run on two threads, while CI and a
+       simulation of eight hosts ran beside it, gave no answer within
+       3,712 s (exit 2). A second run on four threads had not ended after
+       60 minutes when the release was tagged
+   * - ``make gate-sim``, earlier runs
      - pass on the netlist of the later RTL of the second layout (439,462 cells), 48,538
        checks in 1,349 s on a loaded machine, and the same 51 lines as the
        RTL run. On the earlier RTL the synthesized netlist passed in 454 to
@@ -1215,15 +1229,15 @@ the policy engine in ``zipf`` and the bank and channel arbiter probes of
        the constraints of the layout flow (364 s), the routed netlist of the
        first ``make pnr`` (916 s) and that of an earlier trial run of the flow
        (504 s) passed in the same way.
-   * - ``make gate-reset``
+   * - ``make gate-reset``, earlier runs
      - pass on the netlist of the later RTL of the second layout and on the four netlists of
        the earlier RTL. All 19 control outputs are unknown before reset and
        none is unknown in the 800 cycles after it, so no control register
        without reset was found.
-   * - ``make equiv-synth``
+   * - ``make equiv-synth``, earlier runs
      - equivalent on the earlier RTL, 996 to 1,347 s on two threads, peak
        13.2 GB. Not run on the later RTL of the second layout.
-   * - ``make equiv-routed``
+   * - ``make equiv-routed``, earlier runs
      - equivalent for the routed netlist of the first ``make pnr`` on the
        earlier RTL (521,203 cells, the flow had already left out the fill
        and tap cells), 676 s on two threads, peak 13.2 GB. The stages came
