@@ -9,7 +9,6 @@ module gx_comp_decode
     output logic [GX_DATA_W-1:0] line
 );
 
-  localparam int unsigned SLOT_W = GX_DATA_W / 2;
   localparam int unsigned LONG_W = 64;
   localparam int unsigned LONGS = GX_DATA_W / LONG_W;
   localparam int unsigned SHORT_W = 32;
@@ -18,8 +17,7 @@ module gx_comp_decode
   localparam int unsigned WIDE_DELTA_W = 16;
 
   // Slot fields
-  localparam int unsigned CODE_W = 4;
-  localparam int unsigned CODE_LSB = SLOT_W - CODE_W;
+  localparam int unsigned CODE_LSB = GX_COMP_SLOT_W - GX_COMP_CODE_W;
   localparam int unsigned BASE_LSB = 0;
   localparam int unsigned LONG_BYTE_DELTA_LSB = 64;
   localparam int unsigned LONG_BYTE_MASK_LSB = 128;
@@ -28,14 +26,8 @@ module gx_comp_decode
   localparam int unsigned LONG_WIDE_DELTA_LSB = 64;
   localparam int unsigned LONG_WIDE_MASK_LSB = 192;
 
-  // Line codes
-  localparam logic [CODE_W-1:0] CODE_REPEAT = 4'd1;
-  localparam logic [CODE_W-1:0] CODE_BASE8_DELTA1 = 4'd2;
-  localparam logic [CODE_W-1:0] CODE_BASE4_DELTA1 = 4'd3;
-  localparam logic [CODE_W-1:0] CODE_BASE8_DELTA2 = 4'd4;
-
-  logic [SLOT_W-1:0] slot;
-  logic [CODE_W-1:0] code;
+  logic [GX_COMP_SLOT_W-1:0] slot;
+  logic [GX_COMP_CODE_W-1:0] code;
   logic [LONG_W-1:0] long_base;
   logic [SHORT_W-1:0] short_base;
   logic [LONGS-1:0][LONG_W-1:0] repeat_line;
@@ -49,8 +41,8 @@ module gx_comp_decode
   logic take_long_wide;
 
   // Pick the slot of the line
-  assign slot = half ? beat[GX_DATA_W-1:SLOT_W] : beat[SLOT_W-1:0];
-  assign code = slot[CODE_LSB+:CODE_W];
+  assign slot = half ? beat[GX_DATA_W-1:GX_COMP_SLOT_W] : beat[GX_COMP_SLOT_W-1:0];
+  assign code = slot[CODE_LSB+:GX_COMP_CODE_W];
   assign long_base = slot[BASE_LSB+:LONG_W];
   assign short_base = slot[BASE_LSB+:SHORT_W];
 
@@ -86,10 +78,10 @@ module gx_comp_decode
   // Select by code
   // Codes ZERO and 5 to 15 select nothing and give a zero line.
   assign take_beat = !compressed;
-  assign take_repeat = compressed && code == CODE_REPEAT;
-  assign take_long_byte = compressed && code == CODE_BASE8_DELTA1;
-  assign take_short_byte = compressed && code == CODE_BASE4_DELTA1;
-  assign take_long_wide = compressed && code == CODE_BASE8_DELTA2;
+  assign take_repeat = compressed && code == GX_COMP_CODE_REPEAT;
+  assign take_long_byte = compressed && code == GX_COMP_CODE_BASE8_DELTA1;
+  assign take_short_byte = compressed && code == GX_COMP_CODE_BASE4_DELTA1;
+  assign take_long_wide = compressed && code == GX_COMP_CODE_BASE8_DELTA2;
 
   assign line = ({GX_DATA_W{take_beat}} & beat)
       | ({GX_DATA_W{take_repeat}} & repeat_line)

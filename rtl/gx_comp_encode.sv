@@ -3,9 +3,7 @@
 module gx_comp_encode
   import gx_pkg::*;
 #(
-    parameter  int unsigned SIDE_W = GX_SLOT_W + GX_LINE_W + 1,
-    localparam int unsigned SLOT_W = GX_DATA_W / 2,
-    localparam int unsigned CODE_W = 4
+    parameter int unsigned SIDE_W = GX_SLOT_W + GX_LINE_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,24 +15,18 @@ module gx_comp_encode
     input  logic [   SIDE_W-1:0] in_side,
 
     // Slots to the far write
-    input  logic              out_ready,
-    output logic              out_valid,
-    output logic              out_fits,
-    output logic [CODE_W-1:0] out_code,
-    output logic [SLOT_W-1:0] out_slot,
-    output logic [SIDE_W-1:0] out_side
+    input  logic                      out_ready,
+    output logic                      out_valid,
+    output logic                      out_fits,
+    output logic [GX_COMP_CODE_W-1:0] out_code,
+    output logic [GX_COMP_SLOT_W-1:0] out_slot,
+    output logic [        SIDE_W-1:0] out_side
 );
 
-  localparam int unsigned PAYLOAD_W = SLOT_W - CODE_W;
+  localparam int unsigned PAYLOAD_W = GX_COMP_SLOT_W - GX_COMP_CODE_W;
   localparam int unsigned LONG_W = 64;
   localparam int unsigned SHORT_W = 32;
   localparam int unsigned LONGS = GX_DATA_W / LONG_W;
-
-  localparam logic [CODE_W-1:0] CODE_ZERO = 4'd0;
-  localparam logic [CODE_W-1:0] CODE_REPEAT = 4'd1;
-  localparam logic [CODE_W-1:0] CODE_BASE8_DELTA1 = 4'd2;
-  localparam logic [CODE_W-1:0] CODE_BASE4_DELTA1 = 4'd3;
-  localparam logic [CODE_W-1:0] CODE_BASE8_DELTA2 = 4'd4;
 
   localparam int unsigned BASE8_DELTA1_W = LONG_W + LONGS * 8 + LONGS;
   localparam int unsigned BASE4_DELTA1_W = SHORT_W + (GX_DATA_W / SHORT_W) * 9;
@@ -73,7 +65,7 @@ module gx_comp_encode
 
   // Stage 3
   logic choice_fits;
-  logic [CODE_W-1:0] choice_code;
+  logic [GX_COMP_CODE_W-1:0] choice_code;
   logic [PAYLOAD_W-1:0] choice_payload;
 
   // Advance a stage when it is empty or its line moves on
@@ -177,21 +169,21 @@ module gx_comp_encode
   // Choose the lowest code that fits
   always_comb begin
     choice_fits = 1'b1;
-    choice_code = CODE_ZERO;
+    choice_code = GX_COMP_CODE_ZERO;
     choice_payload = '0;
     if (second_zero) begin
-      choice_code = CODE_ZERO;
+      choice_code = GX_COMP_CODE_ZERO;
     end else if (second_repeat) begin
-      choice_code = CODE_REPEAT;
+      choice_code = GX_COMP_CODE_REPEAT;
       choice_payload = PAYLOAD_W'(second_value);
     end else if (base8_delta1_fits) begin
-      choice_code = CODE_BASE8_DELTA1;
+      choice_code = GX_COMP_CODE_BASE8_DELTA1;
       choice_payload = PAYLOAD_W'(base8_delta1_payload);
     end else if (base4_delta1_fits) begin
-      choice_code = CODE_BASE4_DELTA1;
+      choice_code = GX_COMP_CODE_BASE4_DELTA1;
       choice_payload = PAYLOAD_W'(base4_delta1_payload);
     end else if (base8_delta2_fits) begin
-      choice_code = CODE_BASE8_DELTA2;
+      choice_code = GX_COMP_CODE_BASE8_DELTA2;
       choice_payload = PAYLOAD_W'(base8_delta2_payload);
     end else begin
       choice_fits = 1'b0;
@@ -223,23 +215,24 @@ module gx_comp_encode
   ));
 
   a_code_range :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_code <= CODE_BASE8_DELTA2);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> out_code <= GX_COMP_CODE_BASE8_DELTA2);
 
   a_code_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> out_slot[SLOT_W-1-:CODE_W] == out_code);
+      out_valid |-> out_slot[GX_COMP_SLOT_W-1-:GX_COMP_CODE_W] == out_code);
 
   a_no_fit_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_fits |-> out_code == CODE_ZERO && out_slot == '0);
+      out_valid && !out_fits |-> out_code == GX_COMP_CODE_ZERO && out_slot == '0);
 
   // Give the payload width of each code
-  function automatic int unsigned payload_width(logic [CODE_W-1:0] code);
+  function automatic int unsigned payload_width(logic [GX_COMP_CODE_W-1:0] code);
     case (code)
-      CODE_REPEAT: return LONG_W;
-      CODE_BASE8_DELTA1: return BASE8_DELTA1_W;
-      CODE_BASE4_DELTA1: return BASE4_DELTA1_W;
-      CODE_BASE8_DELTA2: return BASE8_DELTA2_W;
+      GX_COMP_CODE_REPEAT: return LONG_W;
+      GX_COMP_CODE_BASE8_DELTA1: return BASE8_DELTA1_W;
+      GX_COMP_CODE_BASE4_DELTA1: return BASE4_DELTA1_W;
+      GX_COMP_CODE_BASE8_DELTA2: return BASE8_DELTA2_W;
       default: return 0;
     endcase
   endfunction

@@ -56,6 +56,10 @@ package gx_pkg;
   localparam int unsigned GX_SKETCH_W = 16;
   localparam int unsigned GX_COLD_W = 4;
 
+  // Slots of compressed far pages
+  localparam int unsigned GX_COMP_SLOT_W = GX_DATA_W / 2;
+  localparam int unsigned GX_COMP_CODE_W = 4;
+
   // Build configuration
   typedef struct packed {
     int unsigned hosts;
@@ -259,6 +263,15 @@ package gx_pkg;
     GX_TIER_NEAR = 1'b0,
     GX_TIER_FAR  = 1'b1
   } gx_tier_e;
+
+  // Line codes of a compressed slot
+  typedef enum logic [GX_COMP_CODE_W-1:0] {
+    GX_COMP_CODE_ZERO         = 4'd0,
+    GX_COMP_CODE_REPEAT       = 4'd1,
+    GX_COMP_CODE_BASE8_DELTA1 = 4'd2,
+    GX_COMP_CODE_BASE4_DELTA1 = 4'd3,
+    GX_COMP_CODE_BASE8_DELTA2 = 4'd4
+  } gx_comp_code_e;
 
   // Remap table entry
   typedef struct packed {
