@@ -283,6 +283,25 @@ package gx_tb_env_pkg;
       return setup.host_pool_base[host] + page;
     endfunction
 
+    // Far frame of a line address on a far channel
+    function longint unsigned far_frame(int unsigned channel, caddr_t caddr);
+      return ((longint'(caddr >> GX_LINE_W)) - setup.far_base) * TB_FAR_CHANS +
+          (channel - TB_NEAR_CHANS);
+    endfunction
+
+    // Turn on automatic promotion and wait until the next epoch has started
+    task start_promotion(int unsigned class_share);
+      logic [31:0] epoch;
+      bit matched;
+      reg_write(CLASS_SHARE, class_share);
+      reg_write(SAMPLE_LOG2, 0);
+      reg_write(POLICY_CTRL, 32'h1 << POLICY_PROMOTE);
+      reg_read(EPOCH, epoch);
+      reg_poll(EPOCH, 32'h3, (epoch + 1) & 32'h3, 4 << setup.epoch_log2, "epoch advance",
+               matched);
+      cycles(64);
+    endtask
+
     // Host that owns the page of a host access seen at a channel, or -1 for another region
     int owner_cache[longint unsigned];
 

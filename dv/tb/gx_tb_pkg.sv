@@ -388,6 +388,24 @@ package gx_tb_pkg;
     return setup;
   endfunction
 
+  // Let every host hold all migration slots and the near tier, except the host whose hot pages
+  // the policy engine promotes, which gets room for those pages only
+  function automatic setup_t slots_setup(int unsigned hosts, longint unsigned pages_per_host,
+                                         int unsigned slots, int unsigned auto_host,
+                                         int unsigned promotions, int unsigned epoch_log2);
+    setup_t setup = default_setup(hosts, pages_per_host);
+    setup.near_frames = 128;
+    setup.far_frames = setup.pool_pages + setup.near_frames;
+    setup.epoch_log2 = epoch_log2;
+    for (int host = 0; host < hosts; host++) begin
+      setup.slot_limit[host] = slots;
+      setup.cap[host] = (host == auto_host) ? promotions : setup.near_frames;
+    end
+    setup.budget[auto_host] = promotions;
+    setup.class_share = 4096;
+    return setup;
+  endfunction
+
   // Clock tick for class code, raised by the testbench at every rising edge
   event tick;
 

@@ -15,7 +15,6 @@ module gx_test_drain_wait;
   localparam int unsigned HOSTS = TB_HOSTS;
   localparam int unsigned CHANNELS = TB_CHANNELS;
   localparam int unsigned NEAR_CHANS = TB_NEAR_CHANS;
-  localparam int unsigned FAR_CHANS = TB_FAR_CHANS;
   localparam longint unsigned PAGES = 128;
   localparam logic [3:0] CLASS_QOS = 4'd1;
   localparam logic [3:0] HOST_QOS = 4'd0;
@@ -74,10 +73,6 @@ module gx_test_drain_wait;
   longint unsigned drain_issued;
   longint unsigned drain_ended;
 
-  function automatic longint unsigned far_frame_of(int unsigned channel, caddr_t caddr);
-    return ((longint'(caddr >> GX_LINE_W)) - setup.far_base) * FAR_CHANS + (channel - NEAR_CHANS);
-  endfunction
-
   // Follow the copy reads of the watched pages and the held host write
   always @(posedge tb.clk) begin
     if (tb.rst_n === 1'b1) begin
@@ -85,7 +80,7 @@ module gx_test_drain_wait;
         if (tb.axi_req[channel].ar_valid === 1'b1 && tb.axi_rsp[channel].ar_ready === 1'b1 &&
             tb.axi_req[channel].ar.qos == CLASS_QOS) begin
           automatic caddr_t caddr = caddr_t'(tb.axi_req[channel].ar.addr >> GX_LINE_OFFSET_W);
-          automatic longint unsigned frame = far_frame_of(channel, caddr);
+          automatic longint unsigned frame = env.far_frame(channel, caddr);
           if (watched.exists(frame)) begin
             automatic int index = watched[frame];
             if (first_copy[index] == 0) first_copy[index] = cycle;
@@ -184,17 +179,10 @@ module gx_test_drain_wait;
 
   // Let the policy engine promote the hot pages of host 0, touching again those not started
   task automatic start_promotions();
-    logic [31:0] epoch;
     longint unsigned start;
-    bit matched;
     int unsigned promoted;
     note($sformatf("promoting %0d hot pages of host %0d", PROMOTIONS, AUTO_HOST));
-    env.reg_write(CLASS_SHARE, BUSY_SHARE);
-    env.reg_write(SAMPLE_LOG2, 0);
-    env.reg_write(POLICY_CTRL, 32'h1 << POLICY_PROMOTE);
-    env.reg_read(EPOCH, epoch);
-    env.reg_poll(EPOCH, 32'h3, (epoch + 1) & 32'h3, 4 << EPOCH_LOG2, "epoch advance", matched);
-    env.cycles(64);
+    env.start_promotion(BUSY_SHARE);
 
     // Touch every hot page that has not started copying, again each round
     start = cycle;
@@ -354,16 +342,7 @@ module gx_test_drain_wait;
     env.cycles(1);
     tb.cycle_limit = CYCLE_LIMIT;
     wait_ended_early = 1'b0;
-    setup = default_setup(HOSTS, PAGES);
-    setup.near_frames = 128;
-    setup.far_frames = setup.pool_pages + setup.near_frames;
-    setup.epoch_log2 = EPOCH_LOG2;
-    for (int host = 0; host < HOSTS; host++) begin
-      setup.slot_limit[host] = SLOTS;
-      setup.cap[host] = (host == AUTO_HOST) ? PROMOTIONS : setup.near_frames;
-    end
-    setup.budget[AUTO_HOST] = PROMOTIONS;
-    setup.class_share = 4096;
+    setup = slots_setup(HOSTS, PAGES, SLOTS, AUTO_HOST, PROMOTIONS, EPOCH_LOG2);
     tb.reset_block();
     env.configure(setup);
     plan_pages();

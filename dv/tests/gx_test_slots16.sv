@@ -15,7 +15,6 @@ module gx_test_slots16;
   localparam int unsigned HOSTS = TB_HOSTS;
   localparam int unsigned CHANNELS = TB_CHANNELS;
   localparam int unsigned NEAR_CHANS = TB_NEAR_CHANS;
-  localparam int unsigned FAR_CHANS = TB_FAR_CHANS;
   localparam longint unsigned PAGES = 128;
   localparam logic [3:0] CLASS_QOS = 4'd1;
   localparam int unsigned SLOTS = 16;
@@ -71,10 +70,6 @@ module gx_test_slots16;
   longint unsigned full_cycles;
   longint unsigned rate_writes[CHANNELS];
 
-  function automatic longint unsigned far_frame_of(int unsigned channel, caddr_t caddr);
-    return ((longint'(caddr >> GX_LINE_W)) - setup.far_base) * FAR_CHANS + (channel - NEAR_CHANS);
-  endfunction
-
   always @(posedge tb.clk) begin
     now++;
     if (rate_full) full_cycles++;
@@ -83,7 +78,7 @@ module gx_test_slots16;
         // Copy reads start on the source frame, a far frame of the page
         if (tb.axi_req[channel].ar_valid === 1'b1 && tb.axi_rsp[channel].ar_ready === 1'b1 &&
             tb.axi_req[channel].ar.qos == CLASS_QOS) begin
-          automatic longint unsigned frame = far_frame_of(
+          automatic longint unsigned frame = env.far_frame(
               channel, caddr_t'(tb.axi_req[channel].ar.addr >> GX_LINE_OFFSET_W));
           if (watched.exists(frame)) begin
             copy_id_page[channel][tb.axi_req[channel].ar.id] = watched[frame];
@@ -139,7 +134,6 @@ module gx_test_slots16;
     int rules[CHANNELS];
     int error_rule;
     location_t abort_line;
-    logic [31:0] epoch;
     logic [31:0] data;
     cpl_status_e status;
     longint unsigned start;
@@ -183,12 +177,7 @@ module gx_test_slots16;
     end
 
     // Promotions start once an epoch has advanced with automatic promotion on
-    env.reg_write(CLASS_SHARE, BUSY_SHARE);
-    env.reg_write(SAMPLE_LOG2, 0);
-    env.reg_write(POLICY_CTRL, 32'h1 << POLICY_PROMOTE);
-    env.reg_read(EPOCH, epoch);
-    env.reg_poll(EPOCH, 32'h3, (epoch + 1) & 32'h3, 4 << EPOCH_LOG2, "epoch advance", matched);
-    env.cycles(64);
+    env.start_promotion(BUSY_SHARE);
 
     // Touch every hot page that has not started copying, again each round
     // The tracker takes one sample per far channel and cycle, so a touch that meets a touch of
@@ -369,16 +358,7 @@ module gx_test_slots16;
 
   task automatic run();
     env.cycles(1);
-    setup = default_setup(HOSTS, PAGES);
-    setup.near_frames = 128;
-    setup.far_frames = setup.pool_pages + setup.near_frames;
-    setup.epoch_log2 = EPOCH_LOG2;
-    for (int host = 0; host < HOSTS; host++) begin
-      setup.slot_limit[host] = SLOTS;
-      setup.cap[host] = (host == AUTO_HOST) ? COMMAND_DEPTH : setup.near_frames;
-    end
-    setup.budget[AUTO_HOST] = COMMAND_DEPTH;
-    setup.class_share = 4096;
+    setup = slots_setup(HOSTS, PAGES, SLOTS, AUTO_HOST, COMMAND_DEPTH, EPOCH_LOG2);
     tb.reset_block();
     env.configure(setup);
 
