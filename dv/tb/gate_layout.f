@@ -1,17 +1,7 @@
 --timescale 1ns/1ps
 +define+GX_TB_LAYOUT
 rtl/gx_pkg.sv
-dv/tb/gx_check_pkg.sv
-dv/model/gx_ref_model.sv
-dv/tb/gx_tb_pkg.sv
-dv/tb/gx_tb_regs_pkg.sv
-dv/tb/gx_tb_env.sv
-dv/tb/gx_tb_axi_mem.sv
-dv/tb/gx_tb_host.sv
-dv/tb/gx_tb_apb.sv
-dv/tb/gx_tb_monitor.sv
-dv/tb/gx_tb_class_check.sv
-dv/tb/tb.sv
+-f dv/tb/bench.f
 dv/tb/gx_tb_netlist_tests.sv
 dv/tests/gx_test_loopback.sv
 dv/tests/gx_test_mem_model.sv

@@ -336,6 +336,16 @@ package gx_tb_env_pkg;
       return owner;
     endfunction
 
+    // Read the first table lines of every host, so that no grant waits on a miss
+    task warm_table(int unsigned table_lines);
+      for (int host = 0; host < TB_HOSTS; host++) begin
+        for (int line = 0; line < table_lines; line++) begin
+          host_ctl[host].read(host_line(host, line * GX_ENTRIES_PER_TLINE, 0));
+        end
+      end
+      wait_idle(20_000, "warm-up");
+    endtask
+
     // Write every line of a page, so that its content is found in one frame only
     task write_page(int unsigned host, longint unsigned page);
       for (int unsigned line = 0; line < GX_LINES_PER_PAGE; line++) begin

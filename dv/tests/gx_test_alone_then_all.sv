@@ -211,13 +211,7 @@ module gx_test_alone_then_all;
     env.reg_write(CLASS_SHARE, SHARE);
     for (int index = NEAR_CHANS; index < CHANNELS; index++) mem[index].latency = SHORT_LATENCY;
 
-    // Warm the table lines of every host, so that no grant waits on a miss
-    for (int host = 0; host < HOSTS; host++) begin
-      for (int line = 0; line < TABLE_LINES; line++) begin
-        host_ctl[host].read(host_line(host, line * GX_ENTRIES_PER_TLINE, 0));
-      end
-    end
-    env.wait_idle(20_000, "warm-up");
+    env.warm_table(TABLE_LINES);
 
     // One round on each far channel, each with another host alone first
     for (int index = 0; index < FAR_CHANS; index++) begin

@@ -209,13 +209,7 @@ module gx_test_weights;
       mem[channel].latency = SHORT_LATENCY;
     end
 
-    // Warm the table lines, so that no grant waits on a miss
-    for (int host = 0; host < HOSTS; host++) begin
-      for (int line = 0; line < TABLE_LINES; line++) begin
-        host_ctl[host].read(host_line(host, line * GX_ENTRIES_PER_TLINE, 0));
-      end
-    end
-    env.wait_idle(20_000, "warm-up");
+    env.warm_table(TABLE_LINES);
     mem[CHANNEL].set_timing(1'b0, 4, 0, ready_percent);
 
     phase(GX_OP_READ);

@@ -1,15 +1,5 @@
 -f rtl/gx_top_large.f
 --timescale 1ns/1ps
-dv/tb/gx_check_pkg.sv
-dv/model/gx_ref_model.sv
-dv/tb/gx_tb_pkg.sv
-dv/tb/gx_tb_regs_pkg.sv
-dv/tb/gx_tb_env.sv
-dv/tb/gx_tb_axi_mem.sv
-dv/tb/gx_tb_host.sv
-dv/tb/gx_tb_apb.sv
-dv/tb/gx_tb_monitor.sv
-dv/tb/gx_tb_class_check.sv
-dv/tb/tb.sv
+-f dv/tb/bench.f
 dv/unit/copyrate/gx_test_copy_rate.sv
 dv/unit/copyrate/gx_tests.sv
