@@ -33,7 +33,7 @@ module gx_control_tracker
 
   // A read answers free for a page forgotten in the cycle it takes its
   // entry or in the five cycles before, as the tracker does
-  localparam int unsigned HIDDEN_CYCLES = 6;
+  localparam longint unsigned HIDDEN_CYCLES = 6;
 
   // Written by the testbench
   gx_hot_entry_t entries[HOSTS][CANDIDATES];
