@@ -2,6 +2,9 @@
 # Netlist equivalence with gatesyn's reference and eqcheck
 #
 # Usage: tools/equiv.sh NAME NETLIST
+#
+# With EQUIV_GOLDEN_NETLIST set, the golden is that netlist instead of the
+# reference of the RTL, and registers are paired one to one by name.
 set -euo pipefail
 
 if [[ $# -ne 2 ]]; then
@@ -34,28 +37,36 @@ read -ra physical <<<"${EQUIV_PHYSICAL:-}"
 mkdir -p "$EQUIV_DIR"
 work=$(realpath "$EQUIV_DIR")
 
-# Write the reference of the RTL
-echo "== equiv $name: reference of $EQUIV_TOP"
-mkdir -p "$work/ref"
-library_options=()
-for library in "${libraries[@]}"; do
-  library_options+=(--lib "$library")
-done
-gatesyn ref --top "$EQUIV_TOP" "${library_options[@]}" --threads "$threads" \
-  --findings "$work/ref/findings.txt" -o "$work/ref/ref.v" -f "$EQUIV_FILES" \
-  >"$work/ref/ref.log" 2>&1 || {
-  tail -n 20 "$work/ref/ref.log"
-  echo "error: the reference was not written" >&2
+golden_netlist=${EQUIV_GOLDEN_NETLIST:-}
+if [[ -n $golden_netlist && ! -f $golden_netlist ]]; then
+  echo "error: no golden netlist $golden_netlist" >&2
   exit 1
-}
+fi
 
-# Let an x of the reference take any value where the RTL leaves values open
-golden_x=free
-if grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/ref/findings.txt"; then
-  golden_x=dont_care
-  echo "== equiv $name: the reference holds x, so golden_x is dont_care"
-  grep -E '^(x|undriven|full_case|parallel_case) |can pass the end' "$work/ref/findings.txt" |
-    sed 's/^/   /' || true
+if [[ -z $golden_netlist ]]; then
+  # Write the reference of the RTL
+  echo "== equiv $name: reference of $EQUIV_TOP"
+  mkdir -p "$work/ref"
+  library_options=()
+  for library in "${libraries[@]}"; do
+    library_options+=(--lib "$library")
+  done
+  gatesyn ref --top "$EQUIV_TOP" "${library_options[@]}" --threads "$threads" \
+    --findings "$work/ref/findings.txt" -o "$work/ref/ref.v" -f "$EQUIV_FILES" \
+    >"$work/ref/ref.log" 2>&1 || {
+    tail -n 20 "$work/ref/ref.log"
+    echo "error: the reference was not written" >&2
+    exit 1
+  }
+
+  # Let an x of the reference take any value where the RTL leaves values open
+  golden_x=free
+  if grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/ref/findings.txt"; then
+    golden_x=dont_care
+    echo "== equiv $name: the reference holds x, so golden_x is dont_care"
+    grep -E '^(x|undriven|full_case|parallel_case) |can pass the end' "$work/ref/findings.txt" |
+      sed 's/^/   /' || true
+  fi
 fi
 
 # Copy the netlist and its stages below the work folder
@@ -64,6 +75,10 @@ echo "== equiv $name: netlist $netlist"
 rm -rf "${work:?}/$name"
 mkdir -p "$work/$name"
 cp "$netlist" "$work/$name/netlist.v"
+if [[ -n $golden_netlist ]]; then
+  echo "== equiv $name: golden netlist $golden_netlist"
+  cp "$golden_netlist" "$work/$name/golden.v"
+fi
 hints=""
 if [[ -n $stages ]]; then
   cp -r "$stages" "$work/$name/stages"
@@ -94,14 +109,23 @@ quoted() {
 job=$work/$name.yaml
 {
   echo "input_paths:"
-  echo "  - ['ref/ref.v', 'ref/ref.v.boxes']"
-  echo "  - ['$name/netlist.v', 'ref/ref.v.boxes']"
+  if [[ -n $golden_netlist ]]; then
+    echo "  - ['$name/golden.v']"
+    echo "  - ['$name/netlist.v']"
+  else
+    echo "  - ['ref/ref.v', 'ref/ref.v.boxes']"
+    echo "  - ['$name/netlist.v', 'ref/ref.v.boxes']"
+  fi
   echo "verilog_design1_top: '$EQUIV_TOP'"
   echo "verilog_design2_top: '$EQUIV_TOP'"
   echo "liberty_files: $(quoted "${libraries[@]}")"
-  echo "mode: replace"
-  echo "golden_x: $golden_x"
-  echo "coarse_cells: true"
+  if [[ -n $golden_netlist ]]; then
+    echo "registers: paired"
+  else
+    echo "mode: replace"
+    echo "golden_x: $golden_x"
+    echo "coarse_cells: true"
+  fi
   echo "clock: $(quoted "${clocks[@]}")"
   if [[ ${#dropped[@]} -gt 0 ]]; then
     echo "ignored_cells: $(quoted "${dropped[@]}")"

@@ -52,7 +52,8 @@ equiv_command = $(EQUIV) --config $(1)
 equiv_netlist = EQUIV_TOP=$(EQUIV_TOP) EQUIV_FILES=$(EQUIV_FILES) EQUIV_LIBS='$(EQUIV_LIBS)' \
   EQUIV_CLOCKS='$(EQUIV_CLOCKS)' EQUIV_DIR=$(EQUIV_DIR) EQUIV_BUDGET=$(EQUIV_BUDGET) \
   EQUIV_MEMORY=$(EQUIV_MEMORY) EQUIV_THREADS=$(EQUIV_THREADS) \
-  EQUIV_STAGES=$(3) EQUIV_PHYSICAL='$(4)' JOBS=$(JOBS) bash tools/equiv.sh $(1) $(2)
+  EQUIV_STAGES=$(3) EQUIV_PHYSICAL='$(4)' EQUIV_GOLDEN_NETLIST=$(5) JOBS=$(JOBS) \
+  bash tools/equiv.sh $(1) $(2)
 
 # Tools that make lint, elab and test need
 FLOW_CI_TOOLS := $(SIM) $(ELAB)
