@@ -185,9 +185,13 @@ gate-reset: $(GATE_NETLIST)
 	  bash dv/run_tests.sh $(GATE_DIR)/reset/tests.list $(GATE_DIR)/reset
 
 # Equivalence of the layout build's netlists with its RTL
-# The routed netlist is the one that make pnr copies to build/pnr/final, or
-# any other given as ROUTED_NETLIST. The fill, decap and tap cells of the
-# platform carry no logic and are dropped where it holds them.
+# equiv-synth proves the synthesized netlist equal to the RTL. equiv-routed
+# proves the routed netlist equal, register by register, to the synthesized
+# netlist that the router started from, which must be the one of equiv-synth,
+# byte for byte. The routed netlist is the one that make pnr copies to
+# build/pnr/final, or any other given as ROUTED_NETLIST with the router's input
+# as ROUTED_SOURCE. The fill, decap and tap cells of the platform carry no
+# logic and are dropped where it holds them.
 EQUIV_TOP = $(GATE_TOP)
 EQUIV_FILES = $(GATE_FILES)
 EQUIV_LIBS = $(SYNTH_LIBS)
@@ -198,6 +202,7 @@ EQUIV_BUDGET ?= 7200
 EQUIV_MEMORY ?=
 EQUIV_THREADS ?=
 ROUTED_NETLIST ?= $(BUILD_DIR)/pnr/final/$(GATE_TOP).v
+ROUTED_SOURCE ?= $(BUILD_DIR)/pnr/synth/$(GATE_TOP).v
 ROUTED_PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
   DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R \
   DECAPx10_ASAP7_75t_R
@@ -209,7 +214,8 @@ equiv-synth: $(GATE_NETLIST)
 
 equiv-routed: $(GATE_NETLIST)
 	@test -f "$(ROUTED_NETLIST)" || { echo "error: no routed netlist $(ROUTED_NETLIST), run make pnr" >&2; exit 1; }
-	$(call equiv_netlist,routed,$(ROUTED_NETLIST),$(GATE_STAGES),$(ROUTED_PHYSICAL_CELLS))
+	@cmp -s "$(ROUTED_SOURCE)" "$(GATE_NETLIST)" || { echo "error: the router did not start from $(GATE_NETLIST) ($(ROUTED_SOURCE) differs or is missing)" >&2; exit 1; }
+	$(call equiv_netlist,routed,$(ROUTED_NETLIST),,$(ROUTED_PHYSICAL_CELLS),$(GATE_NETLIST))
 
 # Layout
 # The layout build is synthesized, then placed and routed by the stock flow
