@@ -393,10 +393,12 @@ and removal are repaired from then on and reported at both corners.
 The routed netlist, its constraints and its DEF are left in
 ``build/pnr/final/`` (``gx_top_layout.v``, ``.sdc`` and ``.def``), and the
 per-corner figures in ``build/pnr/reports/asap7/gx_top_layout/base/6_layout.rpt``.
-``make equiv-routed`` proves the routed netlist equal to the RTL, and it
-passed on the first two runs (709 s on the second). On the third it gave no
-answer within its budget (see the verification plan, *Gate-level checks*). The flow's KLayout DRC and LVS
-steps were not run on the GDS.
+``make equiv-synth`` proves the synthesized netlist equal to the RTL, and
+``make equiv-routed`` proves the routed netlist equal, register by register,
+to the synthesized netlist that the router started from, after checking that
+it is the netlist of ``make equiv-synth`` byte for byte. Together they prove
+the routed netlist equal to the RTL (see the verification plan, *Gate-level
+checks*). The flow's KLayout DRC and LVS steps were not run on the GDS.
 
 
 Release history
@@ -413,9 +415,10 @@ of release 1.0 split along their own boundaries. Every sign-off figure of this
 chapter comes from its RTL: ``make synth`` of the large build, ``make pnr``
 of the layout build, ``make gate-synth``, ``make gate-sim``,
 ``make gate-reset`` and ``make equiv-synth``, all on one commit, whose RTL
-and file lists are those of the tag. ``make equiv-routed`` ran on the same
-commit and gave no answer (the verification plan, *Gate-level checks*), so
-the routed netlist of this release is not proved equal to its RTL. ``make perf`` ran
+and file lists are those of the tag. ``make equiv-routed`` proved the routed
+netlist of that run equal to its synthesized netlist on a later commit
+(branch ``release-1.1-signoff``), which holds the same RTL and changes only
+the proof's method. ``make perf`` ran
 the full-length isolation test on it, and ``bash .ci/run`` passed on it.
 The missed targets (the copy rate at a share of 2,048 in the large build,
 the grant gap of the small build after one host ran alone, the victim latency

@@ -109,17 +109,6 @@ data corruption or hang.
        by up to 310 ps. The real figure depends
        on the tree of the block at the other end of each port, which is not
        known.
-   * - Routed netlist of release 1.1 not proved
-     - Check not passed
-     - ``make equiv-routed`` on the routed netlist of release 1.1 gave no
-       answer: a first run on two threads, beside CI and an eight-host
-       simulation, ended at 3,712 s with no relation found between the
-       registers (exit 2), and a second run on four threads had not ended
-       after 60 minutes when the release was tagged. The synthesized netlist
-       of the same RTL is proved equal (``make equiv-synth``, 530 s), and
-       ``make pnr`` laid out that netlist byte for byte. The routed proof of
-       the earlier RTL passed in 709 s on a quiet machine. It must be run
-       again alone, with about 13 GB free.
    * - Clock of the large build
      - Limitation
      - ``make synth`` meets the 2.5 ns clock at the slow corner with 43 ps to

@@ -1399,10 +1399,12 @@ needs over 13 GB of memory.
      - The equivalence checker exits with 0 (see ``tools/README.rst``).
    * - Equivalence of the routed netlist
      - ``make equiv-routed``
-     - The same, for the netlist that ``make pnr`` copies to
-       ``build/pnr/final`` or the one named by ``ROUTED_NETLIST``. Fill,
-       decap and tap cells are dropped where the netlist holds them, as they
-       carry no logic.
+     - The netlist that ``make pnr`` copies to ``build/pnr/final``, or the
+       one named by ``ROUTED_NETLIST``, is equal to the synthesized netlist
+       that the router started from, register by register. That netlist must
+       be the one of ``make equiv-synth``, byte for byte, so the two proofs
+       together cover the RTL. Fill, decap and tap cells are dropped where
+       the netlist holds them, as they carry no logic.
 
 ``gate-sim`` and ``gate-reset`` run on another netlist of the layout build
 when it is given as ``GATE_NETLIST``, with ``GATE_DIR`` for their outputs.
@@ -1441,10 +1443,15 @@ the policy engine in ``zipf`` and the bank and channel arbiter probes of
    * - ``make equiv-synth``, release 1.1
      - equivalent, 530 s on two threads
    * - ``make equiv-routed``, release 1.1
-     - no answer, not a pass. A first run on two threads, while CI and a
-       simulation of eight hosts ran beside it, gave no answer within
-       3,712 s (exit 2). A second run on four threads had not ended after
-       60 minutes when the release was tagged
+     - equivalent, register by register, against the synthesized netlist of
+       the release (76 s on two threads), on branch ``release-1.1-signoff``,
+       which holds the release's RTL. The router had removed 497 registers
+       that drive nothing, and the proof found every output alike without
+       them. Three earlier runs compared the routed netlist with the RTL
+       directly, guided by the stages of synthesis, and gave no answer: on
+       two threads beside CI (3,712 s, no relation found between the
+       registers), on four threads until the release was tagged, and on four
+       threads beside seven simulations, stopped after 3,100 s
    * - ``make gate-sim``, earlier runs
      - pass on the netlist of the later RTL of the second layout (439,462 cells), 48,538
        checks in 1,349 s on a loaded machine, and the same 51 lines as the
@@ -1474,11 +1481,12 @@ the policy engine in ``zipf`` and the bank and channel arbiter probes of
        threads, peak 9.7 GB, with the stages of ``make gate-synth``, whose
        netlist is the one that ``make pnr`` synthesized, byte for byte.
 
-The routed proof needs about 13 GB. Twice it gave no answer (exit 2), which
-counts as a failure. In the first run the kernel stopped the checker for
-lack of memory on a loaded machine, and the checker started again without
-its hints. The second run was held to 8 GB (``EQUIV_MEMORY=8``), which was
-too little to read the hints. The proof passed once 13 GB were free.
+The direct proof of a routed netlist against the RTL needs about 13 GB and
+the stages of synthesis as hints. It gave no answer five times in all, twice
+on the earlier RTL for lack of memory and three times on release 1.1, where
+the registers that the router removed are a likely cause. ``make
+equiv-routed`` therefore proves the routed netlist against the synthesized
+one, where the registers pair by name.
 
 Status
 ------
