@@ -1445,8 +1445,8 @@ the policy engine in ``zipf`` and the bank and channel arbiter probes of
    * - ``make equiv-routed``, release 1.1
      - equivalent, register by register, against the synthesized netlist of
        the release (76 s on two threads), on branch ``release-1.1-signoff``,
-       which holds the release's RTL. The router had removed 497 registers
-       that drive nothing, and the proof found every output alike without
+       which holds the release's RTL. The router had removed 497 of the
+       netlist's registers, and the proof found every output alike without
        them. Three earlier runs compared the routed netlist with the RTL
        directly, guided by the stages of synthesis, and gave no answer: on
        two threads beside CI (3,712 s, no relation found between the
