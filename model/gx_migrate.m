@@ -230,6 +230,25 @@ begin
   end;
 end;
 
+procedure clear_host(t: tag_t);
+begin
+  undefine host[t];
+  host[t].busy := false;
+  host[t].half[0].status := HALF_NONE;
+  host[t].half[1].status := HALF_NONE;
+end;
+
+procedure accept_request(t: tag_t; p: page_t; l: line_t; w: boolean;
+                         parked: boolean);
+begin
+  host[t].busy := true;
+  host[t].write := w;
+  host[t].page := p;
+  host[t].line := l;
+  host[t].parked := parked;
+  host[t].replay := false;
+end;
+
 procedure finish_half(t: tag_t; k: half_t);
 begin
   inflight[host[t].half[k].age] := inflight[host[t].half[k].age] - 1;
@@ -238,21 +257,32 @@ begin
 
   -- Send the response once every half is done
   if host[t].half[0].status = HALF_NONE & host[t].half[1].status = HALF_NONE then
-    undefine host[t];
-    host[t].busy := false;
-    host[t].half[0].status := HALF_NONE;
-    host[t].half[1].status := HALF_NONE;
+    clear_host(t);
+  end;
+end;
+
+-- Resolve a held half at the head of its sub-queue
+procedure release_hold(t: tag_t; k: half_t);
+begin
+  host[t].half[k].held := false;
+  resolve_held(host[t].slot);
+  forget_slot(t);
+end;
+
+-- Drop copy reads not yet issued
+procedure cancel_read_waits(s: slot_t);
+begin
+  for l: line_t do
+    if slot[s].phase[l] = READ_WAIT then
+      slot[s].phase[l] := COPY_IDLE;
+    end;
   end;
 end;
 
 procedure abort_slot(s: slot_t);
 begin
   slot[s].aborted := true;
-  for l: line_t do
-    if slot[s].phase[l] = READ_WAIT then
-      slot[s].phase[l] := COPY_IDLE;
-    end;
-  end;
+  cancel_read_waits(s);
 end;
 
 procedure defer(f: frame_t);
@@ -274,16 +304,59 @@ begin
   push(channel(slot[s].source), e);
 end;
 
+procedure start_copy(s: slot_t; l: line_t);
+begin
+  if slot[s].phase[l] != COPY_IDLE then
+    error "copy started while another copy of the line is in flight";
+  end;
+  slot[s].line[l] := COPYING;
+  slot[s].phase[l] := TOKEN_QUEUED;
+  push_token(s, l);
+end;
+
+-- A compressed source keeps the engine's token apart from the copy, which a
+-- write may start while the token is still in the bank
+function token_in_bank(s: slot_t; l: line_t): boolean;
+begin
+  if slot[s].expand then
+    return slot[s].bank_token[l];
+  else
+    return slot[s].phase[l] = TOKEN_BANK;
+  end;
+end;
+
+-- Reset the line states for a new attempt
+procedure start_attempt(s: slot_t);
+begin
+  slot[s].ending := false;
+  slot[s].returns := 0;
+  slot[s].frameless := false;
+  for l: line_t do
+    slot[s].line[l] := NOT_COPIED;
+    slot[s].return_pending[l] := false;
+  end;
+end;
+
+-- A running migration of page p out of its compressed frame
+function compressed_source(s: slot_t; p: page_t): boolean;
+begin
+  return slot[s].state = SLOT_ACTIVE & slot[s].page = p & slot[s].expand &
+    !slot[s].aborted;
+end;
+
+-- After a request has reached its destination, a compressed source keeps
+-- the destination and retries a failed copy instead of aborting
+function keeps_destination(s: slot_t): boolean;
+begin
+  return slot[s].expand & slot[s].bound & !slot[s].aborted;
+end;
+
 -- End a compressing attempt. Its tokens and copies drain before the restart.
 procedure end_attempt(s: slot_t);
 begin
   slot[s].ending := true;
   slot[s].attempt := (slot[s].attempt + 1) % ATTEMPTS;
-  for l: line_t do
-    if slot[s].phase[l] = READ_WAIT then
-      slot[s].phase[l] := COPY_IDLE;
-    end;
-  end;
+  cancel_read_waits(s);
 end;
 
 procedure return_line(s: slot_t; l: line_t);
@@ -313,6 +386,33 @@ begin
   end;
 end;
 
+procedure copy_error(s: slot_t; l: line_t);
+begin
+  if keeps_destination(s) then
+    copy_failed(s, l);
+  else
+    slot[s].phase[l] := COPY_IDLE;
+    if !slot[s].ending then
+      abort_slot(s);
+    end;
+  end;
+end;
+
+-- Leave a line whose copy write failed unknown
+procedure discard_copy_write(s: slot_t; l: line_t);
+begin
+  undefine memory[slot[s].destination][l];
+  undefine slot[s].data[l];
+end;
+
+procedure drain_slot(s: slot_t);
+begin
+  slot[s].state := SLOT_DRAIN;
+  if slot[s].held = 0 then
+    release_slot(s);
+  end;
+end;
+
 procedure commit_slot(s: slot_t);
 begin
   alias entry: table[slot[s].page] do
@@ -323,10 +423,7 @@ begin
     entry.migrating := false;
   end;
   defer(slot[s].source);
-  slot[s].state := SLOT_DRAIN;
-  if slot[s].held = 0 then
-    release_slot(s);
-  end;
+  drain_slot(s);
 end;
 
 function write_outstanding(f: frame_t; l: line_t): boolean;
@@ -383,10 +480,7 @@ end;
 function writable(p: page_t): boolean;
 begin
   return !compressed(table[p].frame) |
-    exists s: slot_t do
-      slot[s].state = SLOT_ACTIVE & slot[s].page = p & slot[s].expand &
-      !slot[s].aborted
-    endexists;
+    exists s: slot_t do compressed_source(s, p) endexists;
 end;
 
 -- The compressed runs hold one page, near for a compressing demotion and
@@ -427,10 +521,7 @@ begin
   end;
 
   for t: tag_t do
-    undefine host[t];
-    host[t].busy := false;
-    host[t].half[0].status := HALF_NONE;
-    host[t].half[1].status := HALF_NONE;
+    clear_host(t);
   end;
 
   for c: channel_t do
@@ -452,6 +543,26 @@ end;
 
 -- Translate host requests
 
+procedure hold_request(t: tag_t; s: slot_t; halves: count_t);
+begin
+  host[t].slot := s;
+  slot[s].held := slot[s].held + halves;
+end;
+
+-- Queue a request at the destination of a compressed source, held while
+-- its line copies
+procedure send_to_destination(t: tag_t; s: slot_t; l: line_t);
+var
+  held: boolean;
+begin
+  held := slot[s].line[l] = COPYING;
+  if held then
+    hold_request(t, s, 1);
+  end;
+  slot[s].bound := true;
+  append_half(t, 0, slot[s].destination, held);
+end;
+
 procedure translate(t: tag_t; p: page_t; l: line_t; w: boolean);
 var
   hit: boolean;
@@ -469,67 +580,40 @@ begin
     end;
   end;
 
-  host[t].busy := true;
-  host[t].write := w;
-  host[t].page := p;
-  host[t].line := l;
-  host[t].parked := false;
-  host[t].replay := false;
+  accept_request(t, p, l, w, false);
 
   -- Serve a compressed source's line at the destination once it copies
   if !w & hit & slot[s].expand & !slot[s].aborted &
      slot[s].line[l] != NOT_COPIED then
     credits := credits - 1;
-    host[t].value := shadow[p][l];
-    held := slot[s].line[l] = COPYING;
-    if held then
-      host[t].slot := s;
-      slot[s].held := slot[s].held + 1;
-    end;
-    slot[s].bound := true;
-    append_half(t, 0, slot[s].destination, held);
+    send_to_destination(t, s, l);
 
   -- Send a read to the mapped frame
   elsif !w then
     credits := credits - 1;
-    host[t].value := shadow[p][l];
     append_half(t, 0, table[p].frame, false);
 
   -- Hold a write to a compressed source at the destination. A write to a
   -- line not yet copied starts its copy with its second credit.
   elsif hit & slot[s].expand then
-    credits := credits - 2;
-
     -- Count no write that a lost line answers with an error
     if !(slot[s].lost[l] & slot[s].line[l] = COPYING) then
       shadow[p][l] := next_value(p, l);
     end;
-    host[t].value := shadow[p][l];
     if slot[s].line[l] = NOT_COPIED then
       cover "compressed source write starts its line's copy" true;
-      if slot[s].phase[l] != COPY_IDLE then
-        error "write starts a copy already in flight";
-      end;
-      slot[s].line[l] := COPYING;
-      slot[s].phase[l] := TOKEN_QUEUED;
-      push_token(s, l);
+      credits := credits - 2;
+      start_copy(s, l);
     else
-      credits := credits + 1;
+      credits := credits - 1;
     end;
-    held := slot[s].line[l] = COPYING;
-    if held then
-      host[t].slot := s;
-      slot[s].held := slot[s].held + 1;
-    end;
-    slot[s].bound := true;
-    append_half(t, 0, slot[s].destination, held);
+    send_to_destination(t, s, l);
 
   -- Send a write to a compressing page to the source only. A copied line
   -- returns to NOT_COPIED, and a copying one when its copy ends.
   elsif hit & slot[s].compress then
     credits := credits - 1;
     shadow[p][l] := next_value(p, l);
-    host[t].value := shadow[p][l];
     if !slot[s].aborted & !slot[s].ending then
       if slot[s].line[l] = COPIED then
         return_line(s, l);
@@ -541,23 +625,23 @@ begin
     append_half(t, 0, table[p].frame, false);
 
   -- Split a write while its line copies or is copied
-  else
+  elsif hit & slot[s].line[l] != NOT_COPIED then
     credits := credits - 2;
     shadow[p][l] := next_value(p, l);
-    host[t].value := shadow[p][l];
-    if hit & slot[s].line[l] != NOT_COPIED then
-      held := slot[s].line[l] = COPYING;
-      if held then
-        host[t].slot := s;
-        slot[s].held := slot[s].held + 2;
-      end;
-      append_half(t, 0, slot[s].source, held);
-      append_half(t, 1, slot[s].destination, held);
-    else
-      credits := credits + 1;
-      append_half(t, 0, table[p].frame, false);
+    held := slot[s].line[l] = COPYING;
+    if held then
+      hold_request(t, s, 2);
     end;
+    append_half(t, 0, slot[s].source, held);
+    append_half(t, 1, slot[s].destination, held);
+
+  else
+    credits := credits - 1;
+    shadow[p][l] := next_value(p, l);
+    append_half(t, 0, table[p].frame, false);
   end;
+
+  host[t].value := shadow[p][l];
 end;
 
 function parked_write(): boolean;
@@ -598,12 +682,7 @@ ruleset t: tag_t; p: page_t; l: line_t do
     KIND = KIND_EXPAND & !host[t].busy & !writable(p) & !parked_write()
   ==>
   begin
-    host[t].busy := true;
-    host[t].write := true;
-    host[t].page := p;
-    host[t].line := l;
-    host[t].parked := true;
-    host[t].replay := false;
+    accept_request(t, p, l, true, true);
     ask_expansion(p);
   end;
 end;
@@ -633,10 +712,7 @@ ruleset t: tag_t do
   begin
     cover "compressed source parked write answered with a capacity error" true;
     asked[host[t].page] := false;
-    undefine host[t];
-    host[t].busy := false;
-    host[t].half[0].status := HALF_NONE;
-    host[t].half[1].status := HALF_NONE;
+    clear_host(t);
   end;
 end;
 
@@ -675,6 +751,20 @@ begin
   return n;
 end;
 
+function free_far_frame(): boolean;
+begin
+  return exists f: frame_t do free[f] & far_frame(f) endexists;
+end;
+
+-- Take the expansion request of a parked write
+procedure request_migration(s: slot_t; p: page_t; frameless: boolean);
+begin
+  slot[s].state := SLOT_INSTALL;
+  slot[s].page := p;
+  slot[s].frameless := frameless;
+  asked[p] := false;
+end;
+
 ruleset s: slot_t; p: page_t; f: frame_t do
   rule "migration requested"
     slot[s].state = SLOT_FREE & free[f] &
@@ -682,11 +772,8 @@ ruleset s: slot_t; p: page_t; f: frame_t do
   ==>
   begin
     free[f] := false;
-    slot[s].state := SLOT_INSTALL;
-    slot[s].page := p;
     slot[s].destination := f;
-    slot[s].frameless := false;
-    asked[p] := false;
+    request_migration(s, p, false);
   end;
 end;
 
@@ -695,15 +782,11 @@ end;
 ruleset s: slot_t; p: page_t do
   rule "expansion claims a coming far frame"
     KIND = KIND_EXPAND & slot[s].state = SLOT_FREE &
-    coming_far_frames() > 0 &
-    !exists f: frame_t do free[f] & far_frame(f) endexists
+    coming_far_frames() > 0 & !free_far_frame()
   ==>
   begin
     cover "compressed source expansion claims a coming far frame" true;
-    slot[s].state := SLOT_INSTALL;
-    slot[s].page := p;
-    slot[s].frameless := true;
-    asked[p] := false;
+    request_migration(s, p, true);
   end;
 end;
 
@@ -745,22 +828,15 @@ ruleset s: slot_t do
         slot[s].state := SLOT_ACTIVE;
         slot[s].aborted := false;
         slot[s].held := 0;
-        for l: line_t do
-          slot[s].line[l] := NOT_COPIED;
-          slot[s].phase[l] := COPY_IDLE;
-        end;
-
         slot[s].compress := compressed(slot[s].destination);
         slot[s].attempt := 0;
-        slot[s].ending := false;
-        slot[s].returns := 0;
-        slot[s].frameless := false;
         slot[s].commit_sent := false;
         slot[s].expand := compressed(slot[s].source);
         slot[s].bound := false;
+        start_attempt(s);
         for l: line_t do
+          slot[s].phase[l] := COPY_IDLE;
           slot[s].token_attempt[l] := 0;
-          slot[s].return_pending[l] := false;
           slot[s].bank_token[l] := false;
           slot[s].retried[l] := false;
           slot[s].lost[l] := false;
@@ -790,75 +866,73 @@ end;
 
 ruleset s: slot_t; l: line_t do
   rule "copy token sent"
-    slot[s].state = SLOT_ACTIVE & !slot[s].aborted & !slot[s].ending &
-    !slot[s].expand &
-    slot[s].line[l] = NOT_COPIED & slot[s].phase[l] = COPY_IDLE &
-    credits > 0
+    slot[s].state = SLOT_ACTIVE & !slot[s].aborted &
+    slot[s].line[l] = NOT_COPIED & !token_in_bank(s, l) & credits > 0 &
+    (slot[s].expand | (!slot[s].ending & slot[s].phase[l] = COPY_IDLE))
   ==>
   begin
     credits := credits - 1;
-    slot[s].phase[l] := TOKEN_BANK;
-    slot[s].token_attempt[l] := slot[s].attempt;
-  end;
-
-  -- A token that reaches translation after an abort, or after its attempt
-  -- ended, is dropped there
-  rule "copy token translated"
-    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = TOKEN_BANK
-  ==>
-  var
-    a: attempt_t;
-  begin
-    a := slot[s].token_attempt[l];
-    slot[s].token_attempt[l] := 0;
-    if slot[s].aborted then
-      credits := credits + 1;
-      slot[s].phase[l] := COPY_IDLE;
-    elsif a != slot[s].attempt then
-      cover "compressing token of an old attempt dropped at translation" true;
-      credits := credits + 1;
-      slot[s].phase[l] := COPY_IDLE;
+    if slot[s].expand then
+      slot[s].bank_token[l] := true;
     else
-      slot[s].line[l] := COPYING;
-      slot[s].phase[l] := TOKEN_QUEUED;
-      push_token(s, l);
+      slot[s].phase[l] := TOKEN_BANK;
+      slot[s].token_attempt[l] := slot[s].attempt;
     end;
   end;
 
-  -- Tokens of a compressed source. The phase tracks the copy, which a
-  -- write may start while the engine's token is still in the bank.
-  rule "compressed source token sent"
-    slot[s].state = SLOT_ACTIVE & !slot[s].aborted & slot[s].expand &
-    slot[s].line[l] = NOT_COPIED & !slot[s].bank_token[l] & credits > 0
+  -- Drop a token that reaches translation after an abort, after its
+  -- attempt ended, or after a write started the copy of its compressed
+  -- source line. The engine takes a dropped token as done.
+  rule "copy token translated"
+    slot[s].state = SLOT_ACTIVE & token_in_bank(s, l)
   ==>
+  var
+    current: boolean;
   begin
-    credits := credits - 1;
-    slot[s].bank_token[l] := true;
-  end;
+    -- Take the token out of the bank
+    if slot[s].expand then
+      current := slot[s].line[l] = NOT_COPIED;
+      slot[s].bank_token[l] := false;
+    else
+      current := slot[s].token_attempt[l] = slot[s].attempt;
+      slot[s].token_attempt[l] := 0;
+      slot[s].phase[l] := COPY_IDLE;
+    end;
 
-  -- Drop a token unless its line is NOT_COPIED, and report it done
-  rule "compressed source token translated"
-    slot[s].state = SLOT_ACTIVE & slot[s].bank_token[l]
-  ==>
-  begin
-    slot[s].bank_token[l] := false;
     if slot[s].aborted then
       credits := credits + 1;
-    elsif slot[s].line[l] != NOT_COPIED then
-      cover "compressed source token dropped, its line not NOT_COPIED" true;
+    elsif !current then
+      if slot[s].expand then
+        cover "compressed source token dropped, its line not NOT_COPIED" true;
+      else
+        cover "compressing token of an old attempt dropped at translation" true;
+      end;
       credits := credits + 1;
     else
-      if slot[s].phase[l] != COPY_IDLE then
-        error "token starts a copy already in flight";
-      end;
-      slot[s].line[l] := COPYING;
-      slot[s].phase[l] := TOKEN_QUEUED;
-      push_token(s, l);
+      start_copy(s, l);
     end;
   end;
 end;
 
 -- Serve sub-queue heads
+
+procedure pop_host_half(c: channel_t; var t: tag_t; var k: half_t);
+begin
+  t := head_tag(c);
+  k := head_half(c);
+  pop(c);
+end;
+
+-- Pop a held half and answer it without a memory access
+procedure drop_held_head(c: channel_t);
+var
+  t: tag_t;
+  k: half_t;
+begin
+  pop_host_half(c, t, k);
+  release_hold(t, k);
+  finish_half(t, k);
+end;
 
 ruleset c: channel_t do
   rule "copy token leaves sub-queue"
@@ -901,16 +975,12 @@ ruleset c: channel_t do
     t: tag_t;
     k: half_t;
   begin
-    t := head_tag(c);
-    k := head_half(c);
-    pop(c);
+    pop_host_half(c, t, k);
     if host[t].half[k].status != HALF_QUEUED then
       error "queued half in an unexpected state";
     end;
     if host[t].half[k].held then
-      host[t].half[k].held := false;
-      resolve_held(host[t].slot);
-      forget_slot(t);
+      release_hold(t, k);
     end;
     host[t].half[k].status := HALF_OUTSTANDING;
   end;
@@ -922,33 +992,17 @@ ruleset c: channel_t do
     !slot[host[head_tag(c)].slot].aborted &
     slot[host[head_tag(c)].slot].lost[host[head_tag(c)].line]
   ==>
-  var
-    t: tag_t;
-    k: half_t;
   begin
     cover "compressed source held request of a lost line answered with an error" true;
-    t := head_tag(c);
-    k := head_half(c);
-    pop(c);
-    resolve_held(host[t].slot);
-    host[t].half[k].held := false;
-    forget_slot(t);
-    finish_half(t, k);
+    drop_held_head(c);
   end;
 
   rule "held destination half dropped"
     head_is_host(c) & head_half(c) = 1 &
     host[head_tag(c)].half[1].held & slot[host[head_tag(c)].slot].aborted
   ==>
-  var
-    t: tag_t;
   begin
-    t := head_tag(c);
-    pop(c);
-    resolve_held(host[t].slot);
-    host[t].half[1].held := false;
-    forget_slot(t);
-    finish_half(t, 1);
+    drop_held_head(c);
   end;
 end;
 
@@ -1003,8 +1057,7 @@ ruleset s: slot_t; l: line_t; m: line_t do
   begin
     cover "compressing copy error and end of attempt in one cycle" true;
     if slot[s].phase[l] = WRITE_OUT then
-      undefine memory[slot[s].destination][l];
-      undefine slot[s].data[l];
+      discard_copy_write(s, l);
     end;
     slot[s].phase[l] := COPY_IDLE;
     slot[s].phase[m] := COPY_IDLE;
@@ -1012,27 +1065,19 @@ ruleset s: slot_t; l: line_t; m: line_t do
   end;
 end;
 
+-- A copy error aborts the slot, and a compressed source aborts only while
+-- no request has reached its destination. An error of an ended attempt is
+-- discarded with its data.
 ruleset s: slot_t; l: line_t do
-  -- A compressed source aborts only while no request has reached its
-  -- destination. An error of an ended attempt is discarded with its data.
   rule "copy read error"
     slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = READ_OUT &
-    !slot[s].ending & !(slot[s].expand & slot[s].bound & !slot[s].aborted)
+    (!slot[s].ending | keeps_destination(s))
   ==>
   begin
-    if slot[s].expand & !slot[s].aborted then
+    if slot[s].expand & !slot[s].aborted & !slot[s].bound then
       cover "compressed source aborts before any request reached its destination on a read error" true;
     end;
-    abort_slot(s);
-    slot[s].phase[l] := COPY_IDLE;
-  end;
-
-  rule "compressed source copy read error"
-    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = READ_OUT &
-    slot[s].expand & slot[s].bound & !slot[s].aborted
-  ==>
-  begin
-    copy_failed(s, l);
+    copy_error(s, l);
   end;
 
   rule "copy write response"
@@ -1055,31 +1100,16 @@ ruleset s: slot_t; l: line_t do
     end;
   end;
 
-  -- Leave the failed line unknown
   rule "copy write error"
     slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = WRITE_OUT &
-    !slot[s].lost[l] & !(slot[s].expand & slot[s].bound & !slot[s].aborted)
+    !slot[s].lost[l]
   ==>
   begin
-    undefine memory[slot[s].destination][l];
-    undefine slot[s].data[l];
-    slot[s].phase[l] := COPY_IDLE;
-    if !slot[s].ending then
-      if slot[s].expand & !slot[s].aborted then
-        cover "compressed source aborts before any request reached its destination on a write error" true;
-      end;
-      abort_slot(s);
+    if slot[s].expand & !slot[s].aborted & !slot[s].bound & !slot[s].ending then
+      cover "compressed source aborts before any request reached its destination on a write error" true;
     end;
-  end;
-
-  rule "compressed source copy write error"
-    slot[s].state = SLOT_ACTIVE & slot[s].phase[l] = WRITE_OUT &
-    !slot[s].lost[l] & slot[s].expand & slot[s].bound & !slot[s].aborted
-  ==>
-  begin
-    undefine memory[slot[s].destination][l];
-    undefine slot[s].data[l];
-    copy_failed(s, l);
+    discard_copy_write(s, l);
+    copy_error(s, l);
   end;
 
   -- Write the zero line again after every error. Repeated errors lead back
@@ -1100,14 +1130,8 @@ procedure restart_slot(s: slot_t; f: frame_t);
 begin
   cover "compressing slot restarts as a plain demotion" true;
   slot[s].destination := f;
-  slot[s].frameless := false;
   slot[s].compress := false;
-  slot[s].ending := false;
-  slot[s].returns := 0;
-  for l: line_t do
-    slot[s].line[l] := NOT_COPIED;
-    slot[s].return_pending[l] := false;
-  end;
+  start_attempt(s);
 end;
 
 function restart_ready(s: slot_t): boolean;
@@ -1131,27 +1155,30 @@ ruleset s: slot_t; f: frame_t do
   end;
 end;
 
+-- Leave the compressed frame without a far frame to go to
+procedure leave_compressed_frame(s: slot_t);
+begin
+  defer(slot[s].destination);
+  slot[s].frameless := true;
+end;
+
 ruleset s: slot_t do
   rule "slot restart claims a coming far frame"
-    restart_ready(s) & coming_far_frames() > 0 &
-    !exists f: frame_t do free[f] & far_frame(f) endexists
+    restart_ready(s) & coming_far_frames() > 0 & !free_far_frame()
   ==>
   begin
     cover "compressing restart claims a coming far frame" true;
-    defer(slot[s].destination);
-    slot[s].frameless := true;
+    leave_compressed_frame(s);
   end;
 
   -- The far reservations of other hosts are not modeled. The rule may then
   -- refuse a restart whenever no far frame is free.
   rule "slot restart aborts without a far frame"
-    RESTART_ABORTS & restart_ready(s) &
-    !exists f: frame_t do free[f] & far_frame(f) endexists
+    RESTART_ABORTS & restart_ready(s) & !free_far_frame()
   ==>
   begin
     cover "compressing restart aborts without a far frame" true;
-    defer(slot[s].destination);
-    slot[s].frameless := true;
+    leave_compressed_frame(s);
     slot[s].aborted := true;
     slot[s].ending := false;
   end;
@@ -1215,10 +1242,7 @@ ruleset s: slot_t do
     if !slot[s].frameless then
       defer(slot[s].destination);
     end;
-    slot[s].state := SLOT_DRAIN;
-    if slot[s].held = 0 then
-      release_slot(s);
-    end;
+    drain_slot(s);
   end;
 end;
 
@@ -1408,8 +1432,7 @@ invariant "lookup table matches migrating bits"
 function home(p: page_t; l: line_t): frame_t;
 begin
   for s: slot_t do
-    if slot[s].state = SLOT_ACTIVE & slot[s].page = p & slot[s].expand &
-       !slot[s].aborted & slot[s].line[l] = COPIED then
+    if compressed_source(s, p) & slot[s].line[l] = COPIED then
       return slot[s].destination;
     end;
   end;
@@ -1420,8 +1443,7 @@ end;
 function zero_pending(p: page_t; l: line_t): boolean;
 begin
   return exists s: slot_t do
-    slot[s].state = SLOT_ACTIVE & slot[s].page = p & slot[s].expand &
-    !slot[s].aborted & slot[s].lost[l] & slot[s].line[l] != COPIED
+    compressed_source(s, p) & slot[s].lost[l] & slot[s].line[l] != COPIED
   endexists;
 end;
 
