@@ -46,6 +46,7 @@ module gx_test_zipf;
     int unsigned class_share;
     int unsigned rate_percent;
     int unsigned window_epochs;
+    int unsigned warm_epochs;
   } plan_t;
 
   plan_t plan;
@@ -133,6 +134,10 @@ module gx_test_zipf;
     bit class_traffic;
   } write_address_t;
 
+`ifndef GX_TB_LOOPBACK
+  gx_tb_copy_probe u_copy_probe ();
+`endif
+
   bit first_epoch;
   page_state_e page_state[GX_MAX_HOSTS][];
   bit page_demoted[GX_MAX_HOSTS][];
@@ -157,9 +162,11 @@ module gx_test_zipf;
     value.scan_interval = 256;
     value.class_share = 2_048;
     value.window_epochs = 1;
+    value.warm_epochs = WARM_EPOCHS;
     void'($value$plusargs("zipf_hosts=%d", value.hosts));
     void'($value$plusargs("zipf_pages=%d", value.pages));
     void'($value$plusargs("zipf_rate=%d", value.rate_percent));
+    void'($value$plusargs("zipf_warm_epochs=%d", value.warm_epochs));
     if (value.hosts > HOSTS) value.hosts = HOSTS;
     return value;
   endfunction
@@ -686,7 +693,7 @@ module gx_test_zipf;
          setup.far_frames
          ));
     model.keep_read_lines = 1'b0;
-    tb.cycle_limit = 64'(WARM_EPOCHS + plan.window_epochs + 4) << plan.epoch_log2;
+    tb.cycle_limit = 64'(plan.warm_epochs + plan.window_epochs + 4) << plan.epoch_log2;
     if (tb.cycle_limit < 2_000_000) tb.cycle_limit = 2_000_000;
     tb.cycle_limit += 4 * setup.pool_pages;
     tb.reset_block();
@@ -727,7 +734,7 @@ module gx_test_zipf;
     join_none
     env.reg_read(EPOCH, epoch_seen);
     start_cycle = cycle;
-    while (advances < WARM_EPOCHS + plan.window_epochs) begin
+    while (advances < plan.warm_epochs + plan.window_epochs) begin
       env.cycles(1 << (plan.epoch_log2 - 8));
       env.reg_read(EPOCH, epoch);
       if (epoch == epoch_seen) continue;
@@ -759,7 +766,7 @@ module gx_test_zipf;
         report_reads(host, advances);
         report_host(host, advances);
       end
-      if (advances == WARM_EPOCHS) begin
+      if (advances == plan.warm_epochs) begin
         window_start_responses = responses;
         window_start_near = total_near;
         window_start_far = total_far;
@@ -775,7 +782,7 @@ module gx_test_zipf;
     share = (reads == 0) ? 0.0 : real'(near) / real'(reads);
     note($sformatf(
          "after %0d epochs: %0d of %0d reads served from near, %0.1f%% (target %0.0f%%), %0d cycles",
-         WARM_EPOCHS,
+         plan.warm_epochs,
          near,
          reads,
          100.0 * share,
@@ -808,14 +815,23 @@ module gx_test_zipf;
     void'(expect_true(
         unmatched_copies == 0,
         $sformatf("%0d copy writes whose data no copy read had fetched", unmatched_copies)));
-    void'(expect_true(
-        share >= NEAR_TARGET,
-        $sformatf(
-            "%0.1f%% of reads served from near after %0d epochs, target %0.0f%%",
-            100.0 * share,
-            WARM_EPOCHS,
-            100.0 * NEAR_TARGET)
-    ));
+    // Check the target only after the warm-up that it names
+    if (plan.warm_epochs >= WARM_EPOCHS) begin
+      void'(expect_true(
+          share >= NEAR_TARGET,
+          $sformatf(
+              "%0.1f%% of reads served from near after %0d epochs, target %0.0f%%",
+              100.0 * share,
+              plan.warm_epochs,
+              100.0 * NEAR_TARGET)
+      ));
+    end else begin
+      note($sformatf(
+           "target not checked: %0d epochs of warm-up, the target needs %0d",
+           plan.warm_epochs,
+           WARM_EPOCHS
+           ));
+    end
     env.reg_write(POLICY_CTRL, 0);
     env.reg_write(SCAN_INTERVAL, 0);
     env.wait_idle(400_000, "Zipf reads");

@@ -13,6 +13,7 @@ dv/tests/gx_test_commands.sv
 dv/tests/gx_test_dfq.sv
 dv/tests/gx_test_init_state.sv
 dv/tests/gx_test_tiering.sv
+dv/tb/gx_tb_copy_probe.sv
 dv/tests/gx_test_zipf.sv
 dv/tests/gx_test_isolation.sv
 dv/tests/gx_test_throughput.sv
