@@ -62,13 +62,16 @@ module gx_copy_buffer
     $error("gx_copy_buffer: each part needs an even number of lines, at least two");
   end
 
-  logic [CHANS-1:0] out_valid;
-  logic [CHANS-1:0] out_taken;
-  out_t [CHANS-1:0] out_line;
-  logic [CHANS-1:0][GX_DATA_W-1:0] out_data;
+  localparam int unsigned OUTS = BANKS * CHANS;
+  localparam int unsigned OUT_W = gx_log2(OUTS);
+
+  logic [OUTS-1:0] out_valid;
+  logic [OUTS-1:0] out_taken;
+  out_t [OUTS-1:0] out_line;
+  logic [OUTS-1:0][GX_DATA_W-1:0] out_data;
   logic [CHANS-1:0][SLOTS-1:0] partition_grant;
   logic [CHANS-1:0][SLOTS-1:0] partition_reclaim;
-  logic [CHANS-1:0][CHAN_W-1:0] port_pick;
+  logic [CHANS-1:0][OUT_W-1:0] port_pick;
 
   // Slice of a slot number that indexes the slot arrays
   // verilator lint_off UNUSEDSIGNAL
@@ -78,8 +81,8 @@ module gx_copy_buffer
   // verilator lint_on UNUSEDSIGNAL
 
   // One part per source channel, since each channel returns at most one line
-  // per cycle. A part keeps its lines on two single-port RAMs, and a line that
-  // arrives goes to the RAM that is not read in that cycle.
+  // per cycle. A part keeps its lines on two single-port RAMs, each a ring
+  // with its own output stage, so a part can offer two lines at once.
   for (genvar part = 0; part < CHANS; part++) begin : g_part
     localparam int unsigned LINES = (part < NEAR_CHANS) ? CFG.copy_lines_near : CFG.copy_lines_far;
     localparam int unsigned HALF = LINES / 2;
@@ -88,6 +91,9 @@ module gx_copy_buffer
     localparam int unsigned FILL_W = $clog2(HALF + 1);
     localparam int unsigned FREE_W = $clog2(LINES + 1) + 1;
     localparam logic [INDEX_W-1:0] LAST_INDEX = INDEX_W'(HALF - 1);
+    localparam logic [FILL_W-1:0] FULL = FILL_W'(HALF);
+    localparam int unsigned TARGET_BASE = (part < NEAR_CHANS) ? NEAR_CHANS : 0;
+    localparam bit TARGET_SPLIT = (part < NEAR_CHANS) ? (CHANS - NEAR_CHANS == 2) : (NEAR_CHANS == 2);
 
     logic [FREE_W-1:0] free_count;
     logic [SLOTS-1:0] credit_candidates;
@@ -101,24 +107,18 @@ module gx_copy_buffer
     logic [BANKS-1:0][INDEX_W-1:0] read_index;
     tag_t tags[BANKS][HALF];
     logic [BANKS-1:0][GX_DATA_W-1:0] ram_data;
+    logic [CHAN_W-1:0] store_target;
+    logic store_offset;
+    logic preferred_bank;
     logic write_bank;
-    logic read_bank;
-    logic read_any;
-    tag_t head;
-    logic head_aborted;
-    logic head_pop;
-    logic head_discard;
-    logic head_read;
+    logic [BANKS-1:0] read_any;
+    tag_t [BANKS-1:0] head;
+    logic [BANKS-1:0] head_aborted;
+    logic [BANKS-1:0] head_discard;
+    logic [BANKS-1:0] head_read;
+    logic [BANKS-1:0] head_pop;
     logic [BANKS-1:0] bank_write;
-    logic [BANKS-1:0] bank_read;
-
-    logic stage_valid;
-    logic stage_bank;
-    out_t stage_line;
-    logic hold_valid;
-    out_t hold_line;
-    logic [GX_DATA_W-1:0] hold_data;
-    logic out_room;
+    logic [BANKS-1:0] out_room;
 
     // Select the slots reserving in this part
     always_comb begin
@@ -149,45 +149,45 @@ module gx_copy_buffer
     assign reclaim_pick = reclaim_candidates & (~reclaim_candidates + SLOTS'(1));
     assign partition_reclaim[part] = reclaim_pick;
 
-    // Write an arriving line to the emptier RAM
-    // Reservations keep the lines held below LINES when a line arrives, so the
-    // emptier RAM always has room.
-    assign write_bank = filled[1] < filled[0];
-
-    // Read from the other RAM, or from the fuller one when nothing arrives
-    // The fuller RAM holds a line whenever either does, so reads never wait
-    // for a write.
-    always_comb begin
-      if (store_valid[part]) begin
-        read_bank = !write_bank;
-      end else begin
-        read_bank = filled[1] > filled[0];
-      end
-      read_any = filled[read_bank] != '0;
-      head = tags[read_bank][read_index[read_bank]];
-    end
-
-    // Hand the head to the output stage, or drop it for an aborted slot
-    // A line is read only when the output stage will be empty in the next
-    // cycle, because the RAM data is valid in that cycle alone.
-    assign out_room = (32'(hold_valid) + 32'(stage_valid)) == (out_taken[part] ? 1 : 0);
-    assign head_aborted = slot_aborted[slot_index(head.slot)];
-    assign head_discard = read_any && head_aborted;
-    assign head_read = read_any && !head_aborted && out_room;
-    assign head_pop = head_discard || head_read;
-    assign discard_valid[part] = head_discard;
-    assign discard_slot[part] = head.slot;
+    // Place an arriving line by its destination
+    // Where the other tier has two channels, each RAM collects the lines of
+    // one of them, so the two ring heads rarely wait for the same port. A
+    // line goes to the other RAM only when its own is full, and otherwise to
+    // the emptier RAM. Reservations keep the lines held below LINES, so one
+    // RAM always has room.
+    assign store_target = slot_target[slot_index(store_slot[part])];
+    assign store_offset = 1'(store_target - CHAN_W'(TARGET_BASE));
+    assign preferred_bank = TARGET_SPLIT ? store_offset : (filled[1] < filled[0]);
+    assign write_bank = (filled[preferred_bank] == FULL) ? !preferred_bank : preferred_bank;
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      logic stage_valid;
+      out_t stage_line;
+      logic hold_valid;
+      out_t hold_line;
+      logic [GX_DATA_W-1:0] hold_data;
+
       assign bank_write[bank] = store_valid[part] && write_bank == 1'(bank);
-      assign bank_read[bank]  = head_read && read_bank == 1'(bank);
+
+      // Read the head into the output stage, or drop it for an aborted slot
+      // A line is read only when its output stage will be empty in the next
+      // cycle, because the RAM data is valid in that cycle alone, and never
+      // in a cycle that writes the RAM.
+      assign read_any[bank] = filled[bank] != '0;
+      assign head[bank] = tags[bank][read_index[bank]];
+      assign head_aborted[bank] = slot_aborted[slot_index(head[bank].slot)];
+      assign out_room[bank] = (32'(hold_valid) + 32'(stage_valid))
+          == (out_taken[part*BANKS+bank] ? 1 : 0);
+      assign head_read[bank] = read_any[bank] && !head_aborted[bank] && out_room[bank]
+          && !bank_write[bank];
+      assign head_pop[bank] = head_discard[bank] || head_read[bank];
 
       gx_ram_1p #(
           .WIDTH(GX_DATA_W),
           .DEPTH(RAM_DEPTH)
       ) u_ram (
           .clk(clk),
-          .enable(bank_write[bank] || bank_read[bank]),
+          .enable(bank_write[bank] || head_read[bank]),
           .write(bank_write[bank]),
           .address(bank_write[bank] ? write_index[bank] : read_index[bank]),
           .write_data(store_data[part]),
@@ -201,12 +201,11 @@ module gx_copy_buffer
           write_index[bank] <= '0;
           read_index[bank] <= '0;
         end else begin
-          filled[bank] <= filled[bank] + FILL_W'(bank_write[bank])
-              - FILL_W'(head_pop && read_bank == 1'(bank));
+          filled[bank] <= filled[bank] + FILL_W'(bank_write[bank]) - FILL_W'(head_pop[bank]);
           if (bank_write[bank]) begin
             write_index[bank] <= (write_index[bank] == LAST_INDEX) ? '0 : write_index[bank] + 1'b1;
           end
-          if (head_pop && read_bank == 1'(bank)) begin
+          if (head_pop[bank]) begin
             read_index[bank] <= (read_index[bank] == LAST_INDEX) ? '0 : read_index[bank] + 1'b1;
           end
         end
@@ -218,19 +217,70 @@ module gx_copy_buffer
         end
       end
 
+      // Register the line read this cycle, and hold it while its port waits
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          stage_valid <= 1'b0;
+          stage_line  <= '0;
+          hold_valid  <= 1'b0;
+          hold_line   <= '0;
+        end else begin
+          stage_valid <= head_read[bank];
+          if (head_read[bank]) begin
+            stage_line <= '{
+                target: slot_target[slot_index(head[bank].slot)],
+                caddr: {slot_target_page[slot_index(head[bank].slot)], head[bank].line},
+                slot: head[bank].slot,
+                line: head[bank].line
+            };
+          end
+          if (hold_valid) begin
+            hold_valid <= !out_taken[part*BANKS+bank] || stage_valid;
+            if (out_taken[part*BANKS+bank] && stage_valid) begin
+              hold_line <= stage_line;
+            end
+          end else begin
+            hold_valid <= stage_valid && !out_taken[part*BANKS+bank];
+            if (stage_valid) begin
+              hold_line <= stage_line;
+            end
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (hold_valid ? (out_taken[part*BANKS+bank] && stage_valid) : stage_valid) begin
+          hold_data <= ram_data[bank];
+        end
+      end
+
+      assign out_valid[part*BANKS+bank] = hold_valid || stage_valid;
+      assign out_line[part*BANKS+bank]  = hold_valid ? hold_line : stage_line;
+      assign out_data[part*BANKS+bank]  = hold_valid ? hold_data : ram_data[bank];
+
 `ifndef SYNTHESIS
       a_no_overflow :
       assert property (@(posedge clk) disable iff (!rst_n)
           bank_write[bank] |-> 32'(filled[bank]) < HALF);
 
       a_one_access :
-      assert property (@(posedge clk) disable iff (!rst_n) !(bank_write[bank] && bank_read[bank]));
+      assert property (@(posedge clk) disable iff (!rst_n) !(bank_write[bank] && head_read[bank]));
 
       a_index_in_range :
       assert property (@(posedge clk) disable iff (!rst_n)
           32'(read_index[bank]) < HALF && 32'(write_index[bank]) < HALF);
+
+      a_stage_kept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          hold_valid && stage_valid |-> out_taken[part*BANKS+bank]);
 `endif
     end
+
+    // Drop the head of an aborted slot without a RAM read, one per cycle
+    assign head_discard[0] = read_any[0] && head_aborted[0];
+    assign head_discard[1] = read_any[1] && head_aborted[1] && !head_discard[0];
+    assign discard_valid[part] = head_discard != '0;
+    assign discard_slot[part] = head_discard[0] ? head[0].slot : head[1].slot;
 
     // Count free reservations
     always_ff @(posedge clk or negedge rst_n) begin
@@ -238,52 +288,9 @@ module gx_copy_buffer
         free_count <= FREE_W'(LINES);
       end else begin
         free_count <= free_count - FREE_W'(credit_give) + FREE_W'(release_valid[part])
-            + FREE_W'(reclaim_pick != '0) + FREE_W'(head_pop);
+            + FREE_W'(reclaim_pick != '0) + FREE_W'(head_pop[0]) + FREE_W'(head_pop[1]);
       end
     end
-
-    // Register the line read this cycle, and hold it while its port waits
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        stage_valid <= 1'b0;
-        stage_bank  <= 1'b0;
-        stage_line  <= '0;
-        hold_valid  <= 1'b0;
-        hold_line   <= '0;
-      end else begin
-        stage_valid <= head_read;
-        if (head_read) begin
-          stage_bank <= read_bank;
-          stage_line <= '{
-              target: slot_target[slot_index(head.slot)],
-              caddr: {slot_target_page[slot_index(head.slot)], head.line},
-              slot: head.slot,
-              line: head.line
-          };
-        end
-        if (hold_valid) begin
-          hold_valid <= !out_taken[part] || stage_valid;
-          if (out_taken[part] && stage_valid) begin
-            hold_line <= stage_line;
-          end
-        end else begin
-          hold_valid <= stage_valid && !out_taken[part];
-          if (stage_valid) begin
-            hold_line <= stage_line;
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (hold_valid ? (out_taken[part] && stage_valid) : stage_valid) begin
-        hold_data <= ram_data[stage_bank];
-      end
-    end
-
-    assign out_valid[part] = hold_valid || stage_valid;
-    assign out_line[part]  = hold_valid ? hold_line : stage_line;
-    assign out_data[part]  = hold_valid ? hold_data : ram_data[stage_bank];
 
 `ifndef SYNTHESIS
     a_store_has_room :
@@ -297,18 +304,14 @@ module gx_copy_buffer
     assert property (@(posedge clk) disable iff (!rst_n)
         32'(free_count) + 32'(filled[0]) + 32'(filled[1]) <= LINES);
 
-    a_stage_kept :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        hold_valid && stage_valid |-> out_taken[part]);
-
     a_one_oldest :
     assert property (@(posedge clk) disable iff (!rst_n) credit_candidates != '0 |-> $onehot(
         credit_oldest
     ));
 
-    a_fuller_read :
+    a_target_other_tier :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (filled[0] != '0 || filled[1] != '0) |-> read_any);
+        store_valid[part] && TARGET_SPLIT |-> 32'(store_target) - TARGET_BASE < 2);
 `endif
   end
 
@@ -323,26 +326,26 @@ module gx_copy_buffer
   end
 
   // Send each destination channel its lines
-  // A port keeps the partition it offered until the channel takes the line, so
+  // A port keeps the output it offered until the channel takes the line, so
   // valid and data stay stable while ready is low.
   for (genvar chan = 0; chan < CHANS; chan++) begin : g_port
-    logic [CHANS-1:0] request;
-    logic [CHANS-1:0] arb_grant;
-    logic [CHAN_W-1:0] arb_index;
+    logic [OUTS-1:0] request;
+    logic [OUTS-1:0] arb_grant;
+    logic [OUT_W-1:0] arb_index;
     logic arb_valid;
     logic lock_valid;
-    logic [CHAN_W-1:0] lock_index;
-    logic [CHAN_W-1:0] pick;
+    logic [OUT_W-1:0] lock_index;
+    logic [OUT_W-1:0] pick;
     logic transfer;
 
     always_comb begin
-      for (int part = 0; part < CHANS; part++) begin
-        request[part] = out_valid[part] && out_line[part].target == CHAN_W'(chan);
+      for (int out = 0; out < OUTS; out++) begin
+        request[out] = out_valid[out] && out_line[out].target == CHAN_W'(chan);
       end
     end
 
     gx_rr_arb #(
-        .N(CHANS)
+        .N(OUTS)
     ) u_port_arb (
         .clk(clk),
         .rst_n(rst_n),
