@@ -20,11 +20,11 @@ prove: smtbmc yices
 [script]
 read_slang gx_pkg.sv gx_fifo.sv gx_rr_arb.sv gx_ram_1r1w.sv gx_ram_1p.sv gx_migrate_slot.sv gx_copy_buffer.sv gx_migrate.sv gx_migrate_props.sv gx_migrate_formal.sv --top gx_migrate_formal
 prep -top gx_migrate_formal
-# Replace flip-flops that can hold only one value, word by word first
+# Replace flip-flops that can hold only one value, bit by bit
+# Yosys crashes in the word-level opt_dff -sat on this harness since the copy
+# buffer has two output stages per part, so only the bit-level pass runs.
 memory_map
 opt -fast
-opt_clean
-opt_dff -sat
 opt_clean
 simplemap
 opt_dff -sat

@@ -361,7 +361,7 @@ module gx_migrate_formal
   localparam logic [2:0] SLOT_COMMIT = 3'd4;
   localparam logic [2:0] SLOT_DRAIN = 3'd6;
   localparam int unsigned LINES = GX_LINES_PER_PAGE;
-  localparam int unsigned PLACES = 6;
+  localparam int unsigned PLACES = 8;
   localparam int unsigned BUFFER_LINES = CFG.copy_lines_far;
 
   // Copy state of the migrating slot
@@ -398,6 +398,7 @@ module gx_migrate_formal
   logic [3:0] buffer_count;
   logic [GX_CPAGE_W-1:0] target_page;
   logic outputs_addressed;
+  logic [1:0] stage_addressed;
 
   assign state = 3'(u_migrate.g_slot[0].u_slot.state);
   assign all_copying = u_migrate.g_slot[0].u_slot.copying;
@@ -416,16 +417,21 @@ module gx_migrate_formal
     end
     place_value[1] = u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[0].u_ram.g_flops.memory[0][7:0];
     place_value[2] = u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[1].u_ram.g_flops.memory[0][7:0];
-    place_valid[3] = u_migrate.u_buffer.g_part[FAR_CHAN].stage_valid;
-    place_line[3] = u_migrate.u_buffer.g_part[FAR_CHAN].stage_line.line;
-    place_value[3] = u_migrate.u_buffer.g_part[FAR_CHAN].ram_data[
-        u_migrate.u_buffer.g_part[FAR_CHAN].stage_bank][7:0];
-    place_valid[4] = u_migrate.u_buffer.g_part[FAR_CHAN].hold_valid;
-    place_line[4] = u_migrate.u_buffer.g_part[FAR_CHAN].hold_line.line;
-    place_value[4] = u_migrate.u_buffer.g_part[FAR_CHAN].hold_data[7:0];
-    place_valid[5] = write_pending;
-    place_line[5] = write_line;
-    place_value[5] = target_value;
+    place_valid[3] = u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[0].stage_valid;
+    place_line[3] = u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[0].stage_line.line;
+    place_value[3] = u_migrate.u_buffer.g_part[FAR_CHAN].ram_data[0][7:0];
+    place_valid[4] = u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[0].hold_valid;
+    place_line[4] = u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[0].hold_line.line;
+    place_value[4] = u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[0].hold_data[7:0];
+    place_valid[5] = u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[1].stage_valid;
+    place_line[5] = u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[1].stage_line.line;
+    place_value[5] = u_migrate.u_buffer.g_part[FAR_CHAN].ram_data[1][7:0];
+    place_valid[6] = u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[1].hold_valid;
+    place_line[6] = u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[1].hold_line.line;
+    place_value[6] = u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[1].hold_data[7:0];
+    place_valid[7] = write_pending;
+    place_line[7] = write_line;
+    place_value[7] = target_value;
 
     place_count = '0;
     places_distinct = 1'b1;
@@ -454,18 +460,28 @@ module gx_migrate_formal
           + 4'(u_migrate.g_slot[0].u_slot.tokens_out);
     end
 
-    outputs_addressed = 1'b1;
-    if (u_migrate.u_buffer.g_part[FAR_CHAN].stage_valid) begin
-      outputs_addressed &= u_migrate.u_buffer.g_part[FAR_CHAN].stage_line.target == NEAR_CHAN
-          && u_migrate.u_buffer.g_part[FAR_CHAN].stage_line.slot == '0
-          && u_migrate.u_buffer.g_part[FAR_CHAN].stage_line.caddr
-          == {target_page, u_migrate.u_buffer.g_part[FAR_CHAN].stage_line.line};
-    end
-    if (u_migrate.u_buffer.g_part[FAR_CHAN].hold_valid) begin
-      outputs_addressed &= u_migrate.u_buffer.g_part[FAR_CHAN].hold_line.target == NEAR_CHAN
-          && u_migrate.u_buffer.g_part[FAR_CHAN].hold_line.slot == '0
-          && u_migrate.u_buffer.g_part[FAR_CHAN].hold_line.caddr
-          == {target_page, u_migrate.u_buffer.g_part[FAR_CHAN].hold_line.line};
+    outputs_addressed = stage_addressed[0] && stage_addressed[1];
+  end
+
+  // Every output stage of the far part writes the watched page
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_stage_check
+    always_comb begin
+      stage_addressed[bank] = 1'b1;
+      if (u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[bank].stage_valid) begin
+        stage_addressed[bank] &=
+            u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[bank].stage_line.target == NEAR_CHAN
+            && u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[bank].stage_line.slot == '0
+            && u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[bank].stage_line.caddr
+            == {target_page, u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[bank].stage_line.line};
+      end
+      if (u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[bank].hold_valid) begin
+        stage_addressed[bank] &=
+            u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[bank].hold_line.target == NEAR_CHAN
+            && u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[bank].hold_line.slot == '0
+            && u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[bank].hold_line.caddr
+            == {target_page, u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[bank].hold_line.line};
+      end
     end
   end
 
@@ -544,10 +560,14 @@ module gx_migrate_formal
   i_buffer_entries :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(buffer_count) == BUFFER_LINES
-      && !(u_migrate.u_buffer.g_part[FAR_CHAN].stage_valid
-      && u_migrate.u_buffer.g_part[FAR_CHAN].hold_valid)
-      && !u_migrate.u_buffer.g_part[NEAR_CHAN].stage_valid
-      && !u_migrate.u_buffer.g_part[NEAR_CHAN].hold_valid
+      && !(u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[0].stage_valid
+      && u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[0].hold_valid)
+      && !(u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[1].stage_valid
+      && u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[1].hold_valid)
+      && !u_migrate.u_buffer.g_part[NEAR_CHAN].g_bank[0].stage_valid
+      && !u_migrate.u_buffer.g_part[NEAR_CHAN].g_bank[0].hold_valid
+      && !u_migrate.u_buffer.g_part[NEAR_CHAN].g_bank[1].stage_valid
+      && !u_migrate.u_buffer.g_part[NEAR_CHAN].g_bank[1].hold_valid
       && u_migrate.u_buffer.g_part[NEAR_CHAN].filled == '0);
 
   i_outputs_addressed :
@@ -556,8 +576,10 @@ module gx_migrate_formal
   i_port_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
       !u_migrate.u_buffer.g_port[NEAR_CHAN].lock_valid
-      || (u_migrate.u_buffer.g_port[NEAR_CHAN].lock_index == FAR_CHAN
-      && u_migrate.u_buffer.g_part[FAR_CHAN].hold_valid));
+      || (u_migrate.u_buffer.g_port[NEAR_CHAN].lock_index == 2'(2 * FAR_CHAN)
+      && u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[0].hold_valid)
+      || (u_migrate.u_buffer.g_port[NEAR_CHAN].lock_index == 2'(2 * FAR_CHAN + 1)
+      && u_migrate.u_buffer.g_part[FAR_CHAN].g_bank[1].hold_valid));
 
   // Held and mirrored writes of the watched line
   i_held_pairs :
