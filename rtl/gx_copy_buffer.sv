@@ -119,6 +119,7 @@ module gx_copy_buffer
     logic [BANKS-1:0] head_pop;
     logic [BANKS-1:0] bank_write;
     logic [BANKS-1:0] out_room;
+    logic [BANKS-1:0] read_due;
 
     // Select the slots reserving in this part
     always_comb begin
@@ -152,13 +153,16 @@ module gx_copy_buffer
     // Place an arriving line by its destination
     // Where the other tier has two channels, each RAM collects the lines of
     // one of them, so the two ring heads rarely wait for the same port. A
-    // line goes to the other RAM only when its own is full, and otherwise to
-    // the emptier RAM. Reservations keep the lines held below LINES, so one
-    // RAM always has room.
+    // line goes to the other RAM when its own is full, or when its own has a
+    // read due and the other does not, because a write would hold that read
+    // back a cycle. Otherwise lines go to the emptier RAM. Reservations keep
+    // the lines held below LINES, so one RAM always has room.
     assign store_target = slot_target[slot_index(store_slot[part])];
     assign store_offset = 1'(store_target - CHAN_W'(TARGET_BASE));
     assign preferred_bank = TARGET_SPLIT ? store_offset : (filled[1] < filled[0]);
-    assign write_bank = (filled[preferred_bank] == FULL) ? !preferred_bank : preferred_bank;
+    assign write_bank = (filled[preferred_bank] == FULL
+        || (read_due[preferred_bank] && !read_due[!preferred_bank]
+            && filled[!preferred_bank] != FULL)) ? !preferred_bank : preferred_bank;
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       logic stage_valid;
@@ -178,8 +182,8 @@ module gx_copy_buffer
       assign head_aborted[bank] = slot_aborted[slot_index(head[bank].slot)];
       assign out_room[bank] = (32'(hold_valid) + 32'(stage_valid))
           == (out_taken[part*BANKS+bank] ? 1 : 0);
-      assign head_read[bank] = read_any[bank] && !head_aborted[bank] && out_room[bank]
-          && !bank_write[bank];
+      assign read_due[bank] = read_any[bank] && !head_aborted[bank] && out_room[bank];
+      assign head_read[bank] = read_due[bank] && !bank_write[bank];
       assign head_pop[bank] = head_discard[bank] || head_read[bank];
 
       gx_ram_1p #(
