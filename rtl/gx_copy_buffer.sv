@@ -120,6 +120,8 @@ module gx_copy_buffer
     logic [BANKS-1:0] bank_write;
     logic [BANKS-1:0] out_room;
     logic [BANKS-1:0] read_due;
+    logic [BANKS-1:0][CHAN_W-1:0] tail_target;
+    logic other_open;
 
     // Select the slots reserving in this part
     always_comb begin
@@ -153,16 +155,22 @@ module gx_copy_buffer
     // Place an arriving line by its destination
     // Where the other tier has two channels, each RAM collects the lines of
     // one of them, so the two ring heads rarely wait for the same port. A
-    // line goes to the other RAM when its own is full, or when its own has a
-    // read due and the other does not, because a write would hold that read
-    // back a cycle. Otherwise lines go to the emptier RAM. Reservations keep
-    // the lines held below LINES, so one RAM always has room.
+    // line goes to the other RAM when its own is full. It also goes there
+    // when its own RAM has a read due and the other has none, since a write
+    // would hold that read back a cycle, but only while the other RAM is
+    // empty or last took a line of the same destination, which keeps the
+    // rings sorted. Where the other tier has one channel, lines go to the
+    // emptier RAM. Reservations keep the lines held below LINES, so one RAM
+    // always has room.
     assign store_target = slot_target[slot_index(store_slot[part])];
     assign store_offset = 1'(store_target - CHAN_W'(TARGET_BASE));
     assign preferred_bank = TARGET_SPLIT ? store_offset : (filled[1] < filled[0]);
+    assign other_open = filled[!preferred_bank] == '0
+        || tail_target[!preferred_bank] == store_target;
     assign write_bank = (filled[preferred_bank] == FULL
         || (read_due[preferred_bank] && !read_due[!preferred_bank]
-            && filled[!preferred_bank] != FULL)) ? !preferred_bank : preferred_bank;
+            && filled[!preferred_bank] != FULL && (other_open || !TARGET_SPLIT))) ?
+        !preferred_bank : preferred_bank;
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       logic stage_valid;
@@ -202,12 +210,14 @@ module gx_copy_buffer
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           filled[bank] <= '0;
+          tail_target[bank] <= '0;
           write_index[bank] <= '0;
           read_index[bank] <= '0;
         end else begin
           filled[bank] <= filled[bank] + FILL_W'(bank_write[bank]) - FILL_W'(head_pop[bank]);
           if (bank_write[bank]) begin
             write_index[bank] <= (write_index[bank] == LAST_INDEX) ? '0 : write_index[bank] + 1'b1;
+            tail_target[bank] <= store_target;
           end
           if (head_pop[bank]) begin
             read_index[bank] <= (read_index[bank] == LAST_INDEX) ? '0 : read_index[bank] + 1'b1;
