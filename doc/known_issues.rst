@@ -80,14 +80,19 @@ data corruption or hang.
      - The full-size Zipf tests of ``make perf`` check the 85% target, and
        those that miss it are marked as known issues in
        ``dv/tests/top.list``. One host of
-       65,536 pages on the large build is at the edge of the target: 85.7%
-       with its listed seed (``gx_top_zipf_full_one_large``, which passes) and
-       84.9% with ``SEED=11``. Two hosts on the small build get 73.7% with
-       epochs of 2^18 cycles (``gx_top_zipf_full_small``) and 81.3% with 2^19
-       (``gx_top_zipf_full_small_epoch19``). The eight-host full size
-       (``gx_top_zipf_full_large``, epochs of 2^21 cycles, 118 minutes) passes
-       with 85.3%, also at the edge. The reduced test ``gx_top_zipf_large``
-       passes with 88.6%.
+       65,536 pages on the large build is at the edge of the target: 85.8%
+       with its listed seed (``gx_top_zipf_full_one_large``, which passes),
+       and 84.9% with ``SEED=11`` before the copy buffer had two output
+       stages per part. Two hosts on the small build get 73.7% with
+       epochs of 2^18 cycles (``gx_top_zipf_full_small``), and got 81.3% with
+       2^19 (``gx_top_zipf_full_small_epoch19``) before that change. The
+       eight-host full size (``gx_top_zipf_full_large``, epochs of 2^21
+       cycles, 118 minutes) passed with 85.3% before that change, also at the
+       edge, and has not been run since. The reduced test
+       ``gx_top_zipf_large`` passes with 88.0%. The figures of 85.8% and
+       88.0% are of the first version of the copy buffer with two output
+       stages per part, and the final placement rules have not been measured
+       with them.
        Almost every far read is of a page that was never promoted, and the
        largest part of that loss is the count of pages moved, which copy
        supply sets. *Microarchitecture*, *Zipf reads at full size* gives the

@@ -945,13 +945,84 @@ build with one host (about 1 point) and 1,000 pages a host on the small build
 The largest loss is the count of pages moved, that is copy supply. On the
 small build it is the class limit of the near channel, which only a class
 rate above one transfer every two cycles per direction would lift. On the
-large build the 16 migration slots use about two thirds of that limit, and
-more slots in flight or a shorter fixed cost per migration would move up to
-4,096 pages an epoch, enough to fill the quota's hot set of one host within
-the eight epochs. A starting threshold for the first epoch adds one epoch of
+large build the copies were held back by the copy buffer, as *Copy supply*
+below describes. A starting threshold for the first epoch adds one epoch of
 promotions for about a point. Counts kept across epochs with a decay, or a
 higher sample rate, would reduce the choice loss and raise the supply of
 candidates in the last epochs.
+
+Copy supply
+^^^^^^^^^^^
+
+The testbench probe of the Zipf test (``+copy_probe=CYCLES``) follows every
+slot from its request to its free state, and prints per window where the slot
+cycles went, what stopped each slot that still had tokens to send, and the
+copy reads and writes of every channel. On the large build with a single
+output stage per copy buffer part, a slot lived about 1,450 cycles, of which
+580 to 790 passed before its first token and about 430 after its last. A
+slot with tokens left had no copy buffer reservation in 76 to 89% of its
+cycles. Lines spent about 126 cycles in the far read, as expected, but 175 to
+260 cycles in the buffer before their write completed. In a run of the probe
+with one host, each near channel took only 0.34 copy writes a cycle of the 0.5
+its class allows, and was idle in 36% of the cycles while a far part held a
+line for the other near channel at its head.
+The limiter was therefore the head of each far part: the lines of a page all
+go to one destination, and when both far parts led with lines for the same
+near channel, the other channel waited. The bank (installs, commits and the
+gap kept for hosts) and the class read limiter were not the limit.
+
+Each RAM of a part now has its own output stage, and lines are placed by
+destination (*Copy buffer*). The figures below are from the same seeds
+before and after that change. The short eight-host run was made on the final
+placement rules. The other rows are of the first version, which placed every
+line in the RAM of its destination unless that RAM was full. That version
+copied 0.86 lines a cycle in the short run.
+
+.. list-table:: Copy supply before and after the second output stage
+   :header-rows: 1
+
+   * - Run (make target)
+     - Measure
+     - Before
+     - After
+   * - ``make perf PERF_TESTS=gx_top_zipf_short_large`` (eight hosts, epochs
+       of 2^18 cycles, two epochs of warm-up)
+     - copy reads a cycle on both far channels together, last seven windows
+       of 65,536 cycles; promotions of all hosts in epochs 2 and 3; served
+       from near in epoch 3
+     - 0.70; 2,913 and 2,850; 51.7%
+     - 0.81; 3,276 and 3,327; 52.3%
+   * - ``make perf PERF_TESTS=gx_top_zipf_full_one_large``
+     - promotions in epochs 2 to 9; cycles of the epoch with the best
+       candidate waiting on a full flight table (epochs 2 to 4); served from
+       near in epoch 9
+     - 2,804 to 2,853 up to epoch 6, then 2,764, 2,524, 2,154; 82, 82, 82%;
+       85.7% (21,581 near pages)
+     - 3,605, 3,538, 3,135, 2,886, 2,679, 2,542, 2,291, 2,186; 74, 40, 3.5%;
+       85.8% (22,875 near pages)
+   * - ``make perf PERF_TESTS=gx_top_zipf_full_small``
+     - promotions of both hosts an epoch; served from near in epoch 9
+     - about 1,980; 73.7%
+     - about 1,980; 73.7%
+   * - ``make test TESTS=gx_top_zipf_large`` (two hosts of 1,024 pages)
+     - served from near in the measured epoch
+     - 88.6% (7,251 of 8,180)
+     - 88.0% (7,219 of 8,207)
+
+With one host, the copies keep up with the candidates from the fourth epoch
+on, and the served share is then set by the choice and the supply of
+candidates, so it moves by only 0.1 point. The small build has one near
+channel, so its parts never had a line for another port, and its figures are
+unchanged. The reduced test is not limited by copies, and lost 0.6 point with
+the changed timing.
+
+In the short eight-host run the slots now live about 1,260 cycles, lines spend
+93 to 120 cycles in the buffer, and the near channels take 0.40 copy writes a
+cycle each. A slot with tokens left now waits for a reservation in 48% of its
+cycles and for a bank that is not ready for its host in 37%, so the bank's
+migration path is the next limit. The eight-host run at full size
+(``gx_top_zipf_full_large``, about two hours) was not repeated after the
+change, so the table of its epochs above is of the single output stage.
 
 Channel
 -------
@@ -1051,8 +1122,8 @@ Copy buffer
 The copy buffer is split per source channel. Each part holds 128 lines for a
 far channel and 64 for a near channel in the large and small builds
 (``copy_lines_far`` and ``copy_lines_near`` of the configuration), on two
-single-port RAMs of half that depth. Each part takes one line in and gives one
-line out in every cycle.
+single-port RAMs of half that depth. Each part takes one line in and can give
+one line out of each RAM in every cycle.
 
 A slot reserves a line of its source channel's part before it sends a token,
 so the copy reads in flight on a channel never exceed the lines of its part. A
@@ -1110,7 +1181,10 @@ as the 32- and 12-word RAMs that they replace, so the larger parts cost no
 macro area and only the flops of their tags (10 bits a line). With
 ``make synth SYNTH_TOP=gx_migrate`` the engine of the large build takes 200
 macros at either depth and 11,785 registers against 9,455, and it meets the
-clock by the layout estimate. The layout build keeps parts of 8 and 4 lines in
+clock by the layout estimate. The second output stage of each part
+(*Copy buffer RAM choice* below) adds a held line and its tag to every part,
+about 2,400 registers in the large build, which synthesis has not yet
+measured. The layout build keeps parts of 8 and 4 lines in
 flops, because its slots, trackers and test traffic do not need more and
 ``make pnr`` must keep fitting. By ``make synth SYNTH_TOP=gx_top_layout
 SYNTH_FILES=syn/gx_top_layout.f`` its area grew by 0.1% with the changes to
@@ -1118,8 +1192,10 @@ the engine and the share limiter.
 
 The two RAMs are not interleaved by the line number of the page, because read
 data returns out of order and two lines of one RAM could then arrive and leave
-in the same cycle. Instead each RAM is a ring with its own pointers and fill
-count, and placement follows the arrival:
+in the same cycle. Instead each RAM is a ring with its own pointers, fill
+count and output stage, and the lines of a page may leave in any order.
+Placement follows the destination where the other tier has two channels, as
+it has for both tiers in the large build:
 
 .. list-table:: Copy buffer RAM choice
    :header-rows: 1
@@ -1127,26 +1203,48 @@ count, and placement follows the arrival:
 
    * - Case
      - RAM used
-   * - A line arrives
-     - It is written to the RAM with fewer lines (the first on a tie).
-   * - A line leaves in the same cycle
-     - It is read from the other RAM, which then holds at least as many lines.
-   * - A line leaves and none arrives
-     - It is read from the RAM with more lines.
+   * - Other tier with two channels
+     - The RAM of the line's destination (the first for the even channel of
+       that tier)
+   * - Other tier with one channel
+     - The RAM with fewer lines (the first on a tie)
+   * - The chosen RAM is full
+     - The other RAM
+   * - The chosen RAM has a read due, the other has none and has room, and
+       the other is empty or its last line has the same destination (or the
+       other tier has one channel)
+     - The other RAM
 
-Because a line arrives only with a reservation, the emptier RAM always has
-room, and because the fuller RAM holds a line whenever the part does, a read
-never waits for a write. A line of an aborted slot is dropped at the head of
-its ring without a RAM read.
+Because a line arrives only with a reservation, the two RAMs never hold more
+than the part's lines, so one of them always has room. A RAM that is written
+in a cycle is not read in it, and its output stage waits for the next cycle.
+The last rule keeps a run of lines for one destination, such as a single page
+copied alone, from holding back the reads of its RAM, while each ring still
+keeps to one destination when both are in use. Without the rule, the pins of
+the set-up of ``gx_top_isolation_large``, which copy one page at a time, took
+910 cycles longer than with a single output stage per part. With the rule
+placed without the destination check, the eight-host run of *Copy supply*
+copied 0.80 lines a cycle, against 0.86 with no rule and 0.81 with it.
 
-Read data is valid only in the cycle after the read. The output stage
+A line of an aborted slot is dropped at the head of its ring without a RAM
+read, one line per part and cycle.
+
+Read data is valid only in the cycle after the read. Each output stage
 therefore presents the RAM data in that cycle and copies it into a hold
 register when the destination port does not take it. A RAM is read only when
-the output stage will be empty in the next cycle, so at most two lines (one
-from the RAM, one held) wait for the port, and a line leaves every cycle while
-the port takes one every cycle. Each destination channel takes copy writes
-from the parts round robin, and a part keeps its port until the write is
-taken.
+its output stage will be empty in the next cycle, so at most two lines (one
+from the RAM, one held) wait at each stage, and a stage gives a line every
+cycle while the port takes one every cycle. Each destination channel takes
+copy writes from the output stages of every part round robin, and keeps the
+stage it picked until the write is taken.
+
+With a single output per part, both far parts of the large build often held a
+line for the same near channel at their heads while the other near channel
+had nothing to write, because a page's lines all go to one destination. The
+buffers then filled, reservations ran out and copy reads stopped
+(*Zipf reads at full size* gives the figures). Placing by destination puts
+the lines of each near channel in their own ring, so a line for one port no
+longer waits behind a line for the other.
 
 The class keeps 16 trackers per channel for copies, for reads and writes
 together. They cover the default share at the far round trip. Copies above
