@@ -89,10 +89,9 @@ data corruption or hang.
        eight-host full size (``gx_top_zipf_full_large``, epochs of 2^21
        cycles, 118 minutes) passed with 85.3% before that change, also at the
        edge, and has not been run since. The reduced test
-       ``gx_top_zipf_large`` passes with 88.0%. The figures of 85.8% and
-       88.0% are of the first version of the copy buffer with two output
-       stages per part, and the final placement rules have not been measured
-       with them.
+       ``gx_top_zipf_large`` passes with 88.1%. The one-host figure of 85.8%
+       is of the first version of the copy buffer with two output stages per
+       part, and the final placement rules have not been measured with it.
        Almost every far read is of a page that was never promoted, and the
        largest part of that loss is the count of pages moved, which copy
        supply sets. *Microarchitecture*, *Zipf reads at full size* gives the

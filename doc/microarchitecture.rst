@@ -974,7 +974,8 @@ gap kept for hosts) and the class read limiter were not the limit.
 Each RAM of a part now has its own output stage, and lines are placed by
 destination (*Copy buffer*). The figures below are from the same seeds
 before and after that change. The short eight-host run was made on the final
-placement rules. The other rows are of the first version, which placed every
+placement rules, and so was the reduced test. The other rows are of the first
+version, which placed every
 line in the RAM of its destination unless that RAM was full. That version
 copied 0.86 lines a cycle in the short run.
 
@@ -1004,16 +1005,17 @@ copied 0.86 lines a cycle in the short run.
      - promotions of both hosts an epoch; served from near in epoch 9
      - about 1,980; 73.7%
      - about 1,980; 73.7%
-   * - ``make test TESTS=gx_top_zipf_large`` (two hosts of 1,024 pages)
+   * - ``make test TESTS=gx_top_zipf_large`` (two hosts of 1,024 pages),
+       final placement rules
      - served from near in the measured epoch
      - 88.6% (7,251 of 8,180)
-     - 88.0% (7,219 of 8,207)
+     - 88.1% (7,212 of 8,187)
 
 With one host, the copies keep up with the candidates from the fourth epoch
 on, and the served share is then set by the choice and the supply of
 candidates, so it moves by only 0.1 point. The small build has one near
 channel, so its parts never had a line for another port, and its figures are
-unchanged. The reduced test is not limited by copies, and lost 0.6 point with
+unchanged. The reduced test is not limited by copies, and lost 0.5 point with
 the changed timing.
 
 In the short eight-host run the slots now live about 1,260 cycles, lines spend
