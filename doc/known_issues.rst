@@ -80,18 +80,19 @@ data corruption or hang.
      - The full-size Zipf tests of ``make perf`` check the 85% target, and
        those that miss it are marked as known issues in
        ``dv/tests/top.list``. One host of
-       65,536 pages on the large build is at the edge of the target: 85.8%
+       65,536 pages on the large build is at the edge of the target: 85.5%
        with its listed seed (``gx_top_zipf_full_one_large``, which passes),
-       and 84.9% with ``SEED=11`` before the copy buffer had two output
-       stages per part. Two hosts on the small build get 73.7% with
-       epochs of 2^18 cycles (``gx_top_zipf_full_small``), and got 81.3% with
-       2^19 (``gx_top_zipf_full_small_epoch19``) before that change. The
-       eight-host full size (``gx_top_zipf_full_large``, epochs of 2^21
-       cycles, 118 minutes) passed with 85.3% before that change, also at the
-       edge, and has not been run since. The reduced test
-       ``gx_top_zipf_large`` passes with 88.1%. The one-host figure of 85.8%
-       is of the first version of the copy buffer with two output stages per
-       part, and the final placement rules have not been measured with it.
+       and 86.0% with ``SEED=11``. Two hosts on the small build get 73.9% with
+       epochs of 2^18 cycles (``gx_top_zipf_full_small``) and 81.4% with 2^19
+       (``gx_top_zipf_full_small_epoch19``). The eight-host full size
+       (``gx_top_zipf_full_large``, epochs of 2^21 cycles, 118 minutes)
+       passed with 85.3% before the copy buffer gained its second output
+       stage, also at the edge, and has not been run since. The reduced test
+       ``gx_top_zipf_large`` passes with 88.1%. The small build's single near
+       channel takes every copy write, so the second output stage does not
+       help it, and two attempts at its copy supply (the copy buffer sized to
+       the share, then the second output stage) leave it short of the
+       target.
        Almost every far read is of a page that was never promoted, and the
        largest part of that loss is the count of pages moved, which copy
        supply sets. *Microarchitecture*, *Zipf reads at full size* gives the

@@ -973,11 +973,10 @@ gap kept for hosts) and the class read limiter were not the limit.
 
 Each RAM of a part now has its own output stage, and lines are placed by
 destination (*Copy buffer*). The figures below are from the same seeds
-before and after that change. The short eight-host run was made on the final
-placement rules, and so was the reduced test. The other rows are of the first
-version, which placed every
-line in the RAM of its destination unless that RAM was full. That version
-copied 0.86 lines a cycle in the short run.
+before and after that change, and the After column is of the final
+placement rules. A first version placed every line in the RAM of its
+destination unless that RAM was full, and copied 0.86 lines a cycle in the
+short run.
 
 .. list-table:: Copy supply before and after the second output stage
    :header-rows: 1
@@ -999,12 +998,20 @@ copied 0.86 lines a cycle in the short run.
        near in epoch 9
      - 2,804 to 2,853 up to epoch 6, then 2,764, 2,524, 2,154; 82, 82, 82%;
        85.7% (21,581 near pages)
-     - 3,605, 3,538, 3,135, 2,886, 2,679, 2,542, 2,291, 2,186; 74, 40, 3.5%;
-       85.8% (22,875 near pages)
+     - 3,448, 3,374, 3,183, 2,921, 2,729, 2,507, 2,297, 2,137; 75, 58, 14%;
+       85.5% (22,604 near pages)
+   * - ``make perf PERF_TESTS=gx_top_zipf_full_one_large SEED=11``
+     - served from near in epoch 9
+     - 84.9%
+     - 86.0%
    * - ``make perf PERF_TESTS=gx_top_zipf_full_small``
      - promotions of both hosts an epoch; served from near in epoch 9
      - about 1,980; 73.7%
-     - about 1,980; 73.7%
+     - about 1,980; 73.9%
+   * - ``make perf PERF_TESTS=gx_top_zipf_full_small_epoch19``
+     - served from near in epoch 9
+     - 81.3%
+     - 81.4%
    * - ``make test TESTS=gx_top_zipf_large`` (two hosts of 1,024 pages),
        final placement rules
      - served from near in the measured epoch
@@ -1013,7 +1020,8 @@ copied 0.86 lines a cycle in the short run.
 
 With one host, the copies keep up with the candidates from the fourth epoch
 on, and the served share is then set by the choice and the supply of
-candidates, so it moves by only 0.1 point. The small build has one near
+candidates, so it moves by 0.2 point down with the listed seed and 1.1
+points up with ``SEED=11``, which now meets the target. The small build has one near
 channel, so its parts never had a line for another port, and its figures are
 unchanged. The reduced test is not limited by copies, and lost 0.5 point with
 the changed timing.
@@ -1184,9 +1192,10 @@ macro area and only the flops of their tags (10 bits a line). With
 ``make synth SYNTH_TOP=gx_migrate`` the engine of the large build takes 200
 macros at either depth and 11,785 registers against 9,455, and it meets the
 clock by the layout estimate. The second output stage of each part
-(*Copy buffer RAM choice* below) adds a held line and its tag to every part,
-about 2,400 registers in the large build, which synthesis has not yet
-measured. The layout build keeps parts of 8 and 4 lines in
+(*Copy buffer RAM choice* below) adds a held line and its tag to every part.
+With it the engine of the large build takes 14,213 registers against 11,785
+and 77,739 cells, and meets the clock with 45 ps to spare by the layout
+estimate (``make synth SYNTH_TOP=gx_migrate``). The layout build keeps parts of 8 and 4 lines in
 flops, because its slots, trackers and test traffic do not need more and
 ``make pnr`` must keep fitting. By ``make synth SYNTH_TOP=gx_top_layout
 SYNTH_FILES=syn/gx_top_layout.f`` its area grew by 0.1% with the changes to
