@@ -320,9 +320,10 @@ formal-bank:
 FORMAL_SBY = TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/$* gx_$(word 1,$(subst -, ,$*)).sby \
   $(word 2,$(subst -, ,$*)) >$(FORMAL_DIR)/$*.log 2>&1
 # A crash of the model build is retried, up to FORMAL_ATTEMPTS runs in all.
-# One run in four crashed on the migration harness, so four runs leave
-# about one task in 250 to fail for the crash alone.
-FORMAL_ATTEMPTS ?= 4
+# Since the copy buffer gained its second output stage, three to four model
+# builds in eight crashed on the migration harness, so eight runs leave about
+# one task in 250 to fail for the crash alone.
+FORMAL_ATTEMPTS ?= 8
 FORMAL_CRASH = '\] (base|prep|aig|smt2): finished \(returncode=-(6|11)\)'
 
 formal-%:
