@@ -1161,9 +1161,9 @@ and the wall and CPU seconds of every build and test to
    * - Figure
      - Measured
    * - Lines of ``rtl/*.sv``
-     - 98.8% (1,331 of 1,347)
+     - 98.8% (1,330 of 1,346)
    * - Branches of ``rtl/*.sv``
-     - 97.9% (1,567 of 1,600)
+     - 98.0% (1,572 of 1,604)
    * - Cover points hit
      - 72 of 72
    * - Tests run, on 10 instrumented builds
@@ -1171,9 +1171,9 @@ and the wall and CPU seconds of every build and test to
        (``gx_top_slots16_large``, ``gx_top_alone_then_all_small``) fail their
        figure checks as they do on the simulator, and every other test passes
    * - CPU seconds (verilate, compile, run)
-     - 2,855 (170, 1,504, 1,181)
+     - 2,993 (151, 1,517, 1,324)
    * - Wall time in ``bash .ci/run``, ``JOBS=4`` beside the other steps
-     - 1,870 s
+     - 1,920 s
 
 Coverage in CI
 ~~~~~~~~~~~~~~
