@@ -25,7 +25,9 @@ VERILATOR_LINT = verilator --lint-only -Wall $(LINT_WAIVERS)
 SLANG_LINT = slang -Wextra -Werror -Wno-useless-cast
 
 # Tests on Verilator, built into TEST_DIR
-VERILATOR_RUN = verilator --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \
+# The testbench mixes widths on purpose, so warnings do not stop the build, as
+# in make coverage. make lint holds the RTL to -Wall.
+VERILATOR_RUN = verilator --binary --timing --assert -Wno-fatal -j $(JOBS) --timescale 1ns/1ps \
   -f "$$TEST_FILES" --top-module "$$TEST_TOP" -Mdir "$$TEST_DIR/obj" -o simv \
   >"$$TEST_DIR/build.log" 2>&1 || { cat "$$TEST_DIR/build.log"; exit 1; }; \
   "$$TEST_DIR/obj/simv" +verilator+seed+"$$TEST_SEED" $$TEST_ARGS

@@ -25,6 +25,7 @@ module gx_tb_axi_mem
     mask_t strb;
     logic [1:0] resp;
     bit reorder;
+    int unsigned hold;
   } txn_t;
 
   gx_tb_mem_store store;
@@ -71,7 +72,7 @@ module gx_tb_axi_mem
     id_busy[ar.id] = 1'b1;
     txn.id = ar.id;
     txn.caddr = caddr_t'(ar.addr >> GX_LINE_OFFSET_W);
-    store.apply_rules(txn.caddr, 1'b0, txn.resp, extra);
+    store.apply_rules(txn.caddr, 1'b0, txn.resp, extra, txn.hold);
     txn.due = now + 64'(delay(0, extra));
     txn.order = order_count++;
     txn.strb = '0;
@@ -119,7 +120,7 @@ module gx_tb_axi_mem
     id_busy[aw.id] = 1'b1;
     txn.id = aw.id;
     txn.caddr = caddr_t'(aw.addr >> GX_LINE_OFFSET_W);
-    store.apply_rules(txn.caddr, 1'b1, txn.resp, extra);
+    store.apply_rules(txn.caddr, 1'b1, txn.resp, extra, txn.hold);
     txn.due = now + 64'(delay(store.write_delay_max, extra));
     txn.order = order_count++;
     txn.data = w.data;
@@ -132,8 +133,8 @@ module gx_tb_axi_mem
   endfunction
 
   // Pick a due transaction that no older one of the same ID precedes: the oldest in order
-  // mode, so that a transaction held by a delay rule does not hold up the others, or any of
-  // them at random when reordering
+  // mode, so that a transaction held by a delay or hold rule does not hold up the others, or
+  // any of them at random when reordering
   function automatic int pick(ref txn_t list[$], input bit oldest);
     int chosen[$];
     for (int index = 0; index < list.size(); index++) begin
@@ -141,7 +142,7 @@ module gx_tb_axi_mem
       for (int older = 0; older < index; older++) begin
         if (list[older].id == list[index].id) blocked = 1'b1;
       end
-      if (!blocked && list[index].due <= now) begin
+      if (!blocked && list[index].due <= now && !store.held(list[index].hold)) begin
         if (oldest) return index;
         chosen.push_back(index);
       end

@@ -28,7 +28,7 @@ package gx_tb_pkg;
   localparam int unsigned TB_CHANNELS = TB_NEAR_CHANS + TB_FAR_CHANS;
   localparam int unsigned TB_CACHE_LINES = TB_CFG.banks * TB_CFG.sets * TB_CFG.ways;
 
-  // Address rule of one channel: an error response, extra delay, or both
+  // Address rule of one channel: an error response, extra delay, a hold, or a mix
   typedef struct {
     caddr_t first;
     caddr_t last;
@@ -38,6 +38,7 @@ package gx_tb_pkg;
     int unsigned extra_delay;
     int unsigned hits;
     int unsigned limit;
+    int unsigned hold;
   } rule_t;
 
   class gx_tb_mem_store;
@@ -67,6 +68,10 @@ package gx_tb_pkg;
 
     // Reads counted by address, for the addresses a test enters here
     int unsigned watched[caddr_t];
+
+    // Holds not yet released, by number
+    bit holding[int unsigned];
+    int unsigned holds_made;
 
     // Statistics
     longint unsigned reads;
@@ -106,19 +111,42 @@ package gx_tb_pkg;
 
     function int add_error(caddr_t first, caddr_t last, bit on_read, bit on_write,
                            logic [1:0] resp = GX_AXI_RESP_SLVERR);
-      rules.push_back('{first, last, on_read, on_write, resp, 0, 0, 0});
+      rules.push_back('{first, last, on_read, on_write, resp, 0, 0, 0, 0});
       return rules.size() - 1;
     endfunction
 
     // Delay matching accesses, only the first few when a limit is given
     function int add_delay(caddr_t first, caddr_t last, bit on_read, bit on_write,
                            int unsigned extra_delay, int unsigned limit = 0);
-      rules.push_back('{first, last, on_read, on_write, GX_AXI_RESP_OKAY, extra_delay, 0, limit});
+      rules.push_back('{first, last, on_read, on_write, GX_AXI_RESP_OKAY, extra_delay, 0, limit, 0
+                      });
       return rules.size() - 1;
     endfunction
 
+    // Hold the responses of matching accesses until release_hold, so that a test can let
+    // many of them go at once. Held accesses keep their latency and take their turn after it.
+    function int add_hold(caddr_t first, caddr_t last, bit on_read, bit on_write,
+                          int unsigned limit = 0);
+      holds_made++;
+      holding[holds_made] = 1'b1;
+      rules.push_back('{first, last, on_read, on_write, GX_AXI_RESP_OKAY, 0, 0, limit, holds_made});
+      return rules.size() - 1;
+    endfunction
+
+    // Let the accesses of a hold go, and stop it from holding new ones
+    function void release_hold(int index);
+      if (index < 0 || index >= rules.size() || rules[index].hold == 0) return;
+      holding.delete(rules[index].hold);
+    endfunction
+
+    function bit held(int unsigned hold);
+      return hold != 0 && holding.exists(hold);
+    endfunction
+
+    // Clearing the rules also releases every hold
     function void clear_rules();
       rules.delete();
+      holding.delete();
     endfunction
 
     // Accesses that have met a rule so far
@@ -127,16 +155,19 @@ package gx_tb_pkg;
     endfunction
 
     function void apply_rules(caddr_t caddr, bit is_write, output logic [1:0] resp,
-                              output int unsigned extra_delay);
+                              output int unsigned extra_delay, output int unsigned hold);
       resp = GX_AXI_RESP_OKAY;
       extra_delay = 0;
+      hold = 0;
       foreach (rules[index]) begin
+        bit in_force = rules[index].hold == 0 || held(rules[index].hold);
         if (caddr >= rules[index].first && caddr <= rules[index].last &&
             (is_write ? rules[index].on_write : rules[index].on_read) &&
-            (rules[index].limit == 0 || rules[index].hits < rules[index].limit)) begin
+            (rules[index].limit == 0 || rules[index].hits < rules[index].limit) && in_force) begin
           rules[index].hits++;
           if (rules[index].resp != GX_AXI_RESP_OKAY) resp = rules[index].resp;
           extra_delay += rules[index].extra_delay;
+          if (rules[index].hold != 0) hold = rules[index].hold;
         end
       end
     endfunction
