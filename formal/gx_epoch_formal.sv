@@ -52,6 +52,7 @@ module gx_epoch_formal
   logic fatal_set;
   logic fault_valid;
   gx_fault_t fault;
+  logic [CFG.near_chans:0] fault_lost;
 
   // Environment state
   logic inited;
@@ -223,7 +224,8 @@ module gx_epoch_formal
       .dfq_count(dfq_count),
       .fatal_set(fatal_set),
       .fault_valid(fault_valid),
-      .fault(fault)
+      .fault(fault),
+      .fault_lost(fault_lost)
   );
 
   // A deferred frame goes back to its stack only once nothing is in flight to it

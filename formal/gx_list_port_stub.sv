@@ -41,7 +41,8 @@ module gx_list_port
     output logic                  error_valid,
     output logic                  error_write,
     output logic [    LIST_W-1:0] error_list,
-    output logic [GX_CADDR_W-1:0] error_caddr
+    output logic [GX_CADDR_W-1:0] error_caddr,
+    output logic [CFG.near_chans-1:0] error_dropped
 );
 
   // Answer nothing
@@ -60,6 +61,7 @@ module gx_list_port
   assign error_write = 1'b0;
   assign error_list = '0;
   assign error_caddr = '0;
+  assign error_dropped = '0;
 
   a_no_line_moved :
   assert property (@(posedge clk) disable iff (!rst_n) spill_valid == '0 && fill_valid == '0);

@@ -49,8 +49,10 @@ module gx_chan
     output axi_req_t axi_req,
     input  axi_rsp_t axi_rsp,
 
-    output logic      fault_valid,
-    output gx_fault_t fault
+    // HOST_MEM faults, and those dropped on the way (read, write)
+    output logic            fault_valid,
+    output gx_fault_t       fault,
+    output logic      [1:0] fault_lost
 );
 
   localparam int unsigned HOSTS = CFG.hosts;
@@ -530,7 +532,8 @@ module gx_chan
       .free_tracker(free_tracker),
       .epoch_done(epoch_done),
       .fault_valid(fault_valid),
-      .fault(fault)
+      .fault(fault),
+      .fault_lost(fault_lost)
   );
 
   // Schedule class traffic

@@ -72,8 +72,10 @@ module gx_chan_tracker
 
     output logic [GX_EPOCHS-1:0][1:0] epoch_done,
 
-    output logic      fault_valid,
-    output gx_fault_t fault
+    // HOST_MEM faults, and those dropped by a full queue (read, write)
+    output logic            fault_valid,
+    output gx_fault_t       fault,
+    output logic      [1:0] fault_lost
 );
 
   localparam int unsigned HOSTS = CFG.hosts;
@@ -86,6 +88,7 @@ module gx_chan_tracker
   localparam int unsigned WRITE_SIDE = 1;
   localparam int unsigned LOOKUP_W = HOST_W + GX_TAG_W + GX_EPOCH_W;
   localparam int unsigned PICK_W = 2 + GX_TAG_W;
+  localparam int unsigned FAULT_DEPTH = 2;
 
   typedef struct packed {
     logic [HOST_W-1:0]   host;
@@ -420,11 +423,11 @@ module gx_chan_tracker
       };
 
   // Queue faults of each direction
-  // A fault that finds its queue full is not logged. The host still gets
-  // MEM_ERROR in its response.
+  // A fault that finds its queue full is dropped and reported as lost. The
+  // host still gets MEM_ERROR in its response.
   gx_fifo #(
       .T(gx_fault_t),
-      .DEPTH(2)
+      .DEPTH(FAULT_DEPTH)
   ) u_r_fault_fifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -439,7 +442,7 @@ module gx_chan_tracker
 
   gx_fifo #(
       .T(gx_fault_t),
-      .DEPTH(2)
+      .DEPTH(FAULT_DEPTH)
   ) u_b_fault_fifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -451,6 +454,9 @@ module gx_chan_tracker
       .pop_data(b_fault_head),
       .count(b_fault_count)
   );
+
+  // Report the faults dropped by the queues
+  assign fault_lost   = {b_fault_stage && !b_fault_ready, r_fault_stage && !r_fault_ready};
 
   // Alternate the two queues onto the fault port
   assign fault_pick_r = r_fault_valid && (!b_fault_valid || !fault_turn);
@@ -521,6 +527,18 @@ module gx_chan_tracker
 
   c_write_fault_lost :
   cover property (@(posedge clk) disable iff (!rst_n) b_fault_stage && !b_fault_ready);
+
+  c_both_faults_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) fault_lost == 2'b11);
+
+  // Drop a fault only at a full queue
+  a_read_lost_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fault_lost[0] |-> r_fault_count == 2'(FAULT_DEPTH));
+
+  a_write_lost_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fault_lost[1] |-> b_fault_count == 2'(FAULT_DEPTH));
 
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -38,7 +38,8 @@ module gx_epoch
     output logic      [GX_COUNT_W-1:0] dfq_count,
     output logic                       fatal_set,
     output logic                       fault_valid,
-    output gx_fault_t                  fault
+    output gx_fault_t                  fault,
+    output logic      [CFG.near_chans:0] fault_lost
 );
 
   localparam int unsigned NN = CFG.near_chans;
@@ -115,6 +116,7 @@ module gx_epoch
   logic list_error_write;
   logic [LIST_W-1:0] list_error_list;
   logic [GX_CADDR_W-1:0] list_error_caddr;
+  logic [NN-1:0] list_error_dropped;
   logic dfq_overflow;
 
   // Sum the halves appended and completed
@@ -410,18 +412,23 @@ module gx_epoch
       .error_valid(list_error),
       .error_write(list_error_write),
       .error_list(list_error_list),
-      .error_caddr(list_error_caddr)
+      .error_caddr(list_error_caddr),
+      .error_dropped(list_error_dropped)
   );
 
   // Report list faults
-  // A failed response wins over a queue overflow in the same cycle. The tag
-  // carries the list in bits 1:0, a write in bit 2 and an overflow in bit 3.
+  // A failed response wins over a queue overflow in the same cycle, and the
+  // overflow is then counted as lost, as are the failed responses of other
+  // channels in that cycle. The tag carries the list in bits 1:0, a write in
+  // bit 2 and an overflow in bit 3.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fatal_set <= 1'b0;
       fault_valid <= 1'b0;
       fault <= '0;
+      fault_lost <= '0;
     end else begin
+      fault_lost  <= {list_error && dfq_overflow, list_error_dropped};
       fatal_set   <= list_error || dfq_overflow;
       fault_valid <= list_error || dfq_overflow;
       fault.code  <= GX_FAULT_LIST;

@@ -46,7 +46,8 @@ module gx_list_port
     output logic                  error_valid,
     output logic                  error_write,
     output logic [    LIST_W-1:0] error_list,
-    output logic [GX_CADDR_W-1:0] error_caddr
+    output logic [GX_CADDR_W-1:0] error_caddr,
+    output logic [CFG.near_chans-1:0] error_dropped
 );
 
   localparam int unsigned NN = CFG.near_chans;
@@ -471,6 +472,9 @@ module gx_list_port
       end
     end
   end
+
+  // Flag every failing response behind the first, which goes unreported
+  assign error_dropped = response_error & (response_error - NN'(1));
 
   // Report the first failing response of the cycle
   always_comb begin

@@ -63,6 +63,13 @@ module gx_top
   localparam int unsigned Faults = FaultEpoch + 1;
   localparam int unsigned Fatals = Banks + 1;
 
+  // Lost-fault flags: every queue of each bank's walker, the read and write
+  // queues of every channel, then the list faults of the epoch manager
+  localparam int unsigned BankLost = NearChans + 1;
+  localparam int unsigned ChanLost = 2;
+  localparam int unsigned EpochLost = NearChans + 1;
+  localparam int unsigned Lost = Banks * BankLost + Chans * ChanLost + EpochLost;
+
   // Configuration ranges
   gx_cfg_check #(.CFG(CFG)) u_cfg_check ();
 
@@ -73,7 +80,10 @@ module gx_top
   logic init_done;
   logic [Faults-1:0] fault_valid;
   gx_fault_t [Faults-1:0] fault;
-  logic [Banks-1:0][NearChans:0] fault_lost;
+  logic [Banks-1:0][BankLost-1:0] bank_fault_lost;
+  logic [Chans-1:0][ChanLost-1:0] chan_fault_lost;
+  logic [EpochLost-1:0] epoch_fault_lost;
+  logic [Lost-1:0] fault_lost;
   logic [Fatals-1:0] fatal_set;
 
   // Host front end
@@ -352,7 +362,7 @@ module gx_top
         .fatal_set(fatal_set[b]),
         .fault_valid(fault_valid[FaultBank+b]),
         .fault(fault[FaultBank+b]),
-        .fault_lost(fault_lost[b])
+        .fault_lost(bank_fault_lost[b])
     );
   end
 
@@ -432,7 +442,8 @@ module gx_top
         .axi_req(axi_req[c]),
         .axi_rsp(axi_rsp[c]),
         .fault_valid(fault_valid[FaultChan+c]),
-        .fault(fault[FaultChan+c])
+        .fault(fault[FaultChan+c]),
+        .fault_lost(chan_fault_lost[c])
     );
   end
 
@@ -502,7 +513,8 @@ module gx_top
       .dfq_count(dfq_count),
       .fatal_set(fatal_set[Banks]),
       .fault_valid(fault_valid[FaultEpoch]),
-      .fault(fault[FaultEpoch])
+      .fault(fault[FaultEpoch]),
+      .fault_lost(epoch_fault_lost)
   );
 
   // Hot-page tracker
@@ -590,11 +602,13 @@ module gx_top
   );
 
   // Registers, commands, faults and interrupt
+  assign fault_lost = {epoch_fault_lost, chan_fault_lost, bank_fault_lost};
+
   gx_csr #(
       .CFG(CFG),
       .N_FAULT(Faults),
       .N_FATAL(Fatals),
-      .N_LOST(Banks * (NearChans + 1))
+      .N_LOST(Lost)
   ) u_csr (
       .clk(clk),
       .rst_n(rst_n),

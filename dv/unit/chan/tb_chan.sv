@@ -117,6 +117,8 @@ module tb;
   cpl_expect_t cpl_expect[int];
   cres_expect_t cres_expect[int];
   fault_expect_t fault_expect[$];
+  int faults_logged;
+  int faults_lost;
   bit tag_busy[HOSTS*256];
   bit wdb_busy[HOSTS*WDB_ENTRIES];
   line_t wdb_data[HOSTS*WDB_ENTRIES];
@@ -244,6 +246,8 @@ module tb;
     cpl_expect.delete();
     cres_expect.delete();
     fault_expect.delete();
+    faults_logged = 0;
+    faults_lost   = 0;
     held_slot_line.delete();
     held_order.delete();
     writes_appended.delete();
@@ -796,8 +800,10 @@ module tb;
                ));
         end else begin
           fault_expect.delete(found);
+          faults_logged++;
         end
       end
+      faults_lost += $countones(fault_lost);
 
       // Address channels
       if (axi_req.ar_valid && axi_rsp.ar_ready) begin
@@ -1112,8 +1118,8 @@ module tb;
              "slot %0d resolved %0d held halves, expected %0d", s, held_seen[s], held_expected[s]));
       end
     end
-    if (fault_expect.size() != 0) begin
-      fail($sformatf("%0d expected faults were not logged", fault_expect.size()));
+    if (fault_expect.size() != faults_lost) begin
+      fail($sformatf("%0d faults not logged, %0d reported lost", fault_expect.size(), faults_lost));
     end
     if (hol_cycles != 0) begin
       fail($sformatf(
@@ -1716,6 +1722,28 @@ module tb;
     end_phase("errors");
   endtask
 
+  // Every host access fails, under mixed traffic of every host
+  // Read and write errors then often come in the same cycle, and each fault
+  // must be logged or reported lost.
+  task automatic phase_all_errors();
+    begin_phase("all errors");
+    // Poison every line in the host region
+    poison_enable = 1'b1;
+    poison_mask   = caddr_t'({3'b111, 27'd0});
+    poison_match  = caddr_t'({REGION_HOST, 27'd0});
+    for (int h = 0; h < HOSTS; h++) begin
+      automatic int host = h;
+      fork
+        host_traffic(host, 200, 16, 64, 50);
+      join_none
+    end
+    wait fork;
+    drain("all errors");
+    $display("%0t all errors: %0d faults logged, %0d reported lost", $time, faults_logged,
+             faults_lost);
+    end_phase("all errors");
+  endtask
+
   // Reset with traffic in flight, then an access in the first cycle after it
   task automatic phase_reset();
     item_t item;
@@ -1869,6 +1897,7 @@ module tb;
     if (only == "" || only == "maxima") phase_maxima();
     if (only == "" || only == "held") phase_held();
     if (only == "" || only == "errors") phase_errors();
+    if (only == "" || only == "all_errors") phase_all_errors();
     if (only == "" || only == "reset") phase_reset();
     if (only == "" || only == "slow") phase_slow_egress();
     if (only == "" || only == "flow") phase_class_flow();

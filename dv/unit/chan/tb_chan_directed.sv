@@ -41,10 +41,25 @@ module tb_chan_directed;
   localparam int ORDER_READY = 30;
   localparam real STREAM_VALID_MIN = 0.95;
 
+  // Error burst: one page of a host, and the cycles in which R and B must
+  // both be taken for the test to reach its case
+  localparam int BURST_HOST = 0;
+  localparam int BURST_PAGE = 40;
+  localparam int BURST_READS = 8;
+  localparam int BURST_WRITES = 8;
+  localparam int BURST_BOTH_MIN = 6;
+
   typedef struct packed {
     logic  write;
+    logic  error;
     line_t data;
   } expect_t;
+
+  typedef struct packed {
+    logic [GX_HOST_W-1:0] host;
+    logic [GX_TAG_W-1:0] tag;
+    logic [GX_AXI_ADDR_W-1:0] info;
+  } fault_expect_t;
 
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
@@ -76,6 +91,10 @@ module tb_chan_directed;
   bit contention_seen;
   bit bypass_held_seen;
   bit over_reported;
+  fault_expect_t fault_expect[$];
+  int faults_logged;
+  int faults_lost;
+  int both_responses;
 
   function automatic int key_of(int unsigned host, int unsigned tag);
     return int'(host) * 256 + int'(tag);
@@ -108,6 +127,9 @@ module tb_chan_directed;
     delivered.delete();
     id_host.delete();
     over_reported = 1'b0;
+    fault_expect.delete();
+    faults_logged = 0;
+    faults_lost   = 0;
     for (int h = 0; h < HOSTS; h++) begin
       held[h] = 0;
     end
@@ -117,9 +139,17 @@ module tb_chan_directed;
     repeat (2) @(posedge clk);
   endtask
 
+  function automatic logic poisoned(caddr_t caddr);
+    return poison_enable && ((caddr & poison_mask) == poison_match);
+  endfunction
+
   // Queue one request for its sub-queue
+  // An access to a poisoned line gets an error, which the channel logs as a
+  // HOST_MEM fault with the line address.
   task automatic queue(int unsigned host, logic write, int unsigned tag, caddr_t caddr);
     gx_xreq_t x;
+    logic bad;
+    bad = poisoned(caddr);
     x = '0;
     x.kind = write ? GX_XQ_WRITE : GX_XQ_READ;
     x.host = GX_HOST_W'(host);
@@ -129,7 +159,11 @@ module tb_chan_directed;
     if (write) begin
       wdb_data[host*WDB_ENTRIES+tag%WDB_ENTRIES] = {16{32'(tag) ^ 32'hc0ff_ee00 ^ caddr[31:0]}};
     end
-    expected[key_of(host, tag)] = '{write: write, data: initial_line(caddr)};
+    expected[key_of(host, tag)] = '{write: write, error: bad, data: initial_line(caddr)};
+    if (bad) begin
+      fault_expect.push_back('{host: GX_HOST_W'(host), tag: GX_TAG_W'(tag),
+                             info: {caddr, GX_LINE_OFFSET_W'(0)}});
+    end
     pending[bank_of(caddr, BANKS)].push_back(x);
   endtask
 
@@ -195,11 +229,36 @@ module tb_chan_directed;
         end
       end
       if (fault_valid) begin
-        fail($sformatf("unexpected fault, code %0d host %0d", fault.code, fault.host));
+        take_fault(fault);
       end
+      faults_lost += $countones(fault_lost);
       check_reservations();
     end
   end
+
+  // Match a fault against the errors expected
+  task automatic take_fault(gx_fault_t value);
+    int found;
+    found = -1;
+    foreach (fault_expect[i]) begin
+      if (found < 0 && fault_expect[i].host == value.host && fault_expect[i].tag == value.tag
+          && fault_expect[i].info == value.info) begin
+        found = i;
+      end
+    end
+    if (value.code != GX_FAULT_HOST_MEM || found < 0) begin
+      fail($sformatf(
+           "unexpected fault code %0d host %0d tag %0d info %h",
+           value.code,
+           value.host,
+           value.tag,
+           value.info
+           ));
+    end else begin
+      fault_expect.delete(found);
+      faults_logged++;
+    end
+  endtask
 
   // Check a completion against the request and its memory line
   task automatic take_completion(gx_cpl_t cpl);
@@ -218,10 +277,10 @@ module tb_chan_directed;
     if ((cpl.op == GX_OP_WRITE) != expected[key].write) begin
       fail($sformatf("completion host %0d tag %0d has the wrong op", cpl.host, cpl.tag));
     end
-    if (cpl.status != GX_STATUS_OKAY) begin
+    if (cpl.status != (expected[key].error ? GX_STATUS_MEM_ERROR : GX_STATUS_OKAY)) begin
       fail($sformatf("completion host %0d tag %0d status %0d", cpl.host, cpl.tag, cpl.status));
     end
-    if (!expected[key].write && cpl.data != expected[key].data) begin
+    if (!expected[key].write && !expected[key].error && cpl.data != expected[key].data) begin
       fail($sformatf("read data mismatch host %0d tag %0d", cpl.host, cpl.tag));
     end
   endtask
@@ -303,6 +362,14 @@ module tb_chan_directed;
     end
     if (memory_errors != 0) begin
       fail($sformatf("%s: memory model reported %0d protocol errors", name, memory_errors));
+    end
+    if (fault_expect.size() != faults_lost) begin
+      fail($sformatf(
+           "%s: %0d faults neither logged nor lost, %0d reported lost",
+           name,
+           fault_expect.size(),
+           faults_lost
+           ));
     end
   endtask
 
@@ -675,6 +742,67 @@ module tb_chan_directed;
     end_test("last reserved tracker");
   endtask
 
+  // Reads and writes of one page fail, and the memory returns every R and B
+  // back to back in the same cycles
+  // The channel then has two faults to report in most cycles. Each must reach
+  // the fault port or be reported lost, and every completion carries
+  // MEM_ERROR.
+  task automatic test_error_burst();
+    begin_test("error burst");
+    for (int h = 0; h < HOSTS; h++) begin
+      reserve[h] = 0;
+    end
+    @(negedge clk);
+    egress_open = '1;
+    reset_block();
+    poison_enable = 1'b1;
+    poison_mask = '0;
+    poison_match = '0;
+    hold_responses = 1'b1;
+    @(negedge clk);
+    for (int i = 0; i < BURST_READS; i++) begin
+      queue(BURST_HOST, 1'b0, i, host_line(BURST_HOST, BURST_PAGE, i));
+    end
+    for (int i = 0; i < BURST_WRITES; i++) begin
+      queue(BURST_HOST, 1'b1, BURST_READS + i, host_line(BURST_HOST, BURST_PAGE, BURST_READS + i));
+    end
+    repeat (SETTLE_CYCLES) @(posedge clk);
+    if (memory_outstanding != BURST_READS + BURST_WRITES) begin
+      fail($sformatf(
+           "the memory holds %0d accesses, expected %0d",
+           memory_outstanding,
+           BURST_READS + BURST_WRITES
+           ));
+    end
+
+    // Release the responses and count the cycles that take an R and a B
+    @(negedge clk);
+    hold_responses = 1'b0;
+    both_responses = 0;
+    repeat (BURST_READS + BURST_WRITES + 4) begin
+      @(posedge clk);
+      if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.b_valid && axi_req.b_ready) begin
+        both_responses++;
+      end
+    end
+    drain("error burst");
+    $display("%0t error burst: R and B taken together in %0d cycles, %0d faults logged, %0d lost",
+             $time, both_responses, faults_logged, faults_lost);
+    if (both_responses < BURST_BOTH_MIN) begin
+      fail($sformatf("R and B were taken together in only %0d cycles", both_responses));
+    end
+    if (faults_logged + faults_lost != BURST_READS + BURST_WRITES) begin
+      fail($sformatf(
+           "%0d faults logged and %0d lost, expected %0d in all",
+           faults_logged,
+           faults_lost,
+           BURST_READS + BURST_WRITES
+           ));
+    end
+    poison_enable = 1'b0;
+    end_test("error burst");
+  endtask
+
   initial begin
     string only;
     egress_open = '0;
@@ -693,6 +821,7 @@ module tb_chan_directed;
     if (only == "" || only == "two_completions") test_two_completions();
     if (only == "" || only == "mixed_queues") test_mixed_queues();
     if (only == "" || only == "same_line_order") test_same_line_order();
+    if (only == "" || only == "error_burst") test_error_burst();
     $display("%0d passed, %0d failed", passed_tests, failed_tests);
     $finish;
   end

@@ -44,6 +44,7 @@ gx_axi_req_t axi_req;
 gx_axi_rsp_t axi_rsp;
 logic fault_valid;
 gx_fault_t fault;
+logic [1:0] fault_lost;
 
 gx_chan #(
     .CFG (CFG),
@@ -58,6 +59,7 @@ gx_chan #(
     .xq_release(xq_release),
     .creq_valid(creq_valid),
     .creq_ready(creq_ready),
+    .creq_host_ready(),
     .creq(creq),
     .cres_valid(cres_valid),
     .cres(cres),
@@ -76,7 +78,8 @@ gx_chan #(
     .axi_req(axi_req),
     .axi_rsp(axi_rsp),
     .fault_valid(fault_valid),
-    .fault(fault)
+    .fault(fault),
+    .fault_lost(fault_lost)
 );
 
 // Memory model, reset with the block
@@ -88,6 +91,7 @@ caddr_t poison_mask;
 caddr_t poison_match;
 logic poison_enable;
 logic aw_after_w = 1'b0;
+logic hold_responses = 1'b0;
 int unsigned memory_errors;
 int unsigned memory_outstanding;
 
@@ -119,6 +123,7 @@ tb_chan_mem #(
     .poison_match(poison_match),
     .poison_enable(poison_enable),
     .aw_after_w(aw_after_w),
+    .hold_responses(hold_responses),
     .errors(memory_errors),
     .outstanding(memory_outstanding)
 );

@@ -22,6 +22,8 @@ module tb_chan_mem
     input logic        poison_enable,
     // Raise AWREADY only while a W beat waits for its address
     input logic        aw_after_w,
+    // Offer no new response while set
+    input logic        hold_responses,
 
     output int unsigned errors,
     output int unsigned outstanding
@@ -229,7 +231,9 @@ module tb_chan_mem
       end
 
       // Offer one read response, picked at random among the due ones
-      if (!r_busy) begin
+      if (!r_busy && hold_responses) begin
+        axi_rsp.r_valid <= 1'b0;
+      end else if (!r_busy) begin
         count = 0;
         pick  = -1;
         foreach (reads[i]) begin
@@ -253,7 +257,9 @@ module tb_chan_mem
       end
 
       // Offer one write response
-      if (!b_busy) begin
+      if (!b_busy && hold_responses) begin
+        axi_rsp.b_valid <= 1'b0;
+      end else if (!b_busy) begin
         count = 0;
         pick  = -1;
         foreach (writes[i]) begin

@@ -9,6 +9,7 @@ module gx_control_tb;
   localparam int unsigned N_FAULT = 4;
   localparam int unsigned N_FATAL = 2;
   localparam int unsigned SOURCES = N_FAULT + 1;
+  localparam int unsigned N_DROPPED = 6;
   localparam int unsigned LOG_DEPTH = 32;
   localparam int unsigned CMD_DEPTH = 8;
   localparam int unsigned PIN_ENTRIES = 64;
@@ -130,6 +131,7 @@ module gx_control_tb;
   gx_cmd_cpl_t cpl;
   logic [N_FAULT-1:0] fault_valid;
   gx_fault_t [N_FAULT-1:0] fault;
+  logic [N_DROPPED-1:0] fault_dropped;
   logic [N_FATAL-1:0] fatal_set;
   logic init_start;
   logic init_done;
@@ -179,7 +181,8 @@ module gx_control_tb;
   gx_csr #(
       .CFG(CFG),
       .N_FAULT(N_FAULT),
-      .N_FATAL(N_FATAL)
+      .N_FATAL(N_FATAL),
+      .N_LOST(N_DROPPED)
   ) u_csr (
       .clk(clk),
       .rst_n(rst_n),
@@ -203,7 +206,7 @@ module gx_control_tb;
       .cpl(cpl),
       .fault_valid(fault_valid),
       .fault(fault),
-      .fault_lost('0),
+      .fault_lost(fault_dropped),
       .fatal_set(fatal_set),
       .init_start(init_start),
       .init_done(init_done),
@@ -657,6 +660,7 @@ module gx_control_tb;
       end
       arrive[N_FAULT]  = model_refuse_arrive;
       arrival[N_FAULT] = model_refuse_fault;
+      model_lost += $countones(fault_dropped);
       for (int source = 0; source < SOURCES; source++) begin
         if (arrive[source]) begin
           if (model_valid[source]) begin
@@ -969,6 +973,7 @@ module gx_control_tb;
     pprot = '0;
     fault_valid = '0;
     fault = '0;
+    fault_dropped = '0;
     fatal_set = '0;
     epoch_current = '0;
     free_near = '0;
@@ -1445,6 +1450,27 @@ module gx_control_tb;
           "reads of FAULT_LOST sum to %0d, model %0d", lost_read, model_lost));
     model_lost = 0;
     drain_fault_log("mid-loss");
+
+    $display("[%0d] test: faults dropped by several units in one cycle", cycle);
+    for (int step = 0; step < 40; step++) begin
+      @(negedge clk);
+      fault_dropped = (step % 8 == 0) ? '1 : N_DROPPED'($urandom);
+      for (int source = 0; source < N_FAULT; source++) begin
+        fault_valid[source] = ($urandom_range(0, 99) < 80);
+        fault[source] = random_fault(source);
+      end
+    end
+    @(negedge clk);
+    fault_dropped = '0;
+    fault_valid   = '0;
+    repeat (6) @(posedge clk);
+    check(model_lost > 40, "the case drops faults");
+    lost_total = model_lost;
+    read_register(FAULT_LOST, data);
+    check(longint'(data) == lost_total, $sformatf("FAULT_LOST %0d, model %0d", data, lost_total));
+    expect_register(FAULT_LOST, 32'd0, "FAULT_LOST cleared after the drops");
+    model_lost = 0;
+    drain_fault_log("several drops");
 
     $display("[%0d] test: FAULT_LOST saturates", cycle);
     for (int step = 0; step < 16_500; step++) begin
