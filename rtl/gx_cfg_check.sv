@@ -115,11 +115,15 @@ module gx_cfg_check
   end
 
   // Free frames
-  if (!power_of_two(CFG.stack_top) || !in_range(CFG.stack_top, 4, 64)) begin : g_stack_top
-    $fatal(1, "gx_cfg_check: stack_top is %0d, must be a power of two from 4 to 64", CFG.stack_top);
+  // Both lists must spill whole lines of 16 frames to near memory. A smaller
+  // stack never reaches its spill mark of two and a half lines below the room
+  // kept for the migration slots, and a smaller queue cannot take two lines
+  // back at its head, so neither would spill.
+  if (CFG.stack_top != 64) begin : g_stack_top
+    $fatal(1, "gx_cfg_check: stack_top is %0d, must be 64", CFG.stack_top);
   end
-  if (!power_of_two(CFG.dfq_top) || !in_range(CFG.dfq_top, 2, 32)) begin : g_dfq_top
-    $fatal(1, "gx_cfg_check: dfq_top is %0d, must be a power of two from 2 to 32", CFG.dfq_top);
+  if (CFG.dfq_top != 32) begin : g_dfq_top
+    $fatal(1, "gx_cfg_check: dfq_top is %0d, must be 32", CFG.dfq_top);
   end
 
   // Hot and cold tracking

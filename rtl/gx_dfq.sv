@@ -52,6 +52,8 @@ module gx_dfq
   localparam int unsigned INDEX_W = $clog2(TOP);
   localparam int unsigned USED_W = $clog2(TOP + 1);
   localparam int unsigned SUM_W = USED_W + 2;
+  // Keep every entry on chip at the proof size only. The configuration check
+  // refuses every top that does not spill.
   localparam bit SPILL = (TOP >= 2 * LINE) && (TOP % LINE == 0);
   localparam int unsigned HEAD_LINES = SPILL ? TOP / LINE : 1;
   localparam int unsigned PENDING_W = $clog2(HEAD_LINES + 1);

@@ -58,6 +58,8 @@ module gx_free_stack
   // Room is kept for one returned frame per migration slot, because a
   // return can never be refused.
   localparam int unsigned RELEASE_LIMIT = (TOP > CFG.slots) ? TOP - CFG.slots : 1;
+  // Keep every frame on chip at the proof size only. The configuration check
+  // refuses every top that does not spill.
   localparam bit SPILL = (TOP % LINE == 0) && (RELEASE_LIMIT > SPILL_MARK);
 
   if (TOP < 2 || (TOP & (TOP - 1)) != 0) begin : g_top_check

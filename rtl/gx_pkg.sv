@@ -164,7 +164,8 @@ package gx_pkg;
   };
 
   // Reduced build for the layout flow: every unit and every pipeline of the
-  // large build, at small depths and one channel per tier
+  // large build, at small depths and one channel per tier. The free stacks
+  // and the deferred-free queue keep the only depths that spill to memory.
   localparam gx_cfg_t GX_CFG_LAYOUT = '{
       hosts: 2,
       near_chans: 1,
@@ -189,8 +190,8 @@ package gx_pkg;
       copy_lines_near: 4,
       copy_lines_far: 8,
       write_queue_depth: 4,
-      stack_top: 8,
-      dfq_top: 4,
+      stack_top: 64,
+      dfq_top: 32,
       pin_entries: 8,
       cmd_depth: 2,
       fault_depth: 4,

@@ -5,3 +5,4 @@ dv/unit/epoch/tb_epoch_memory.sv
 dv/unit/epoch/tb_epoch_bench.sv
 dv/unit/epoch/tb_epoch.sv
 dv/unit/epoch/tb_epoch_small.sv
+dv/unit/epoch/tb_epoch_layout.sv

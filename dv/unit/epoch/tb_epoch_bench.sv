@@ -12,7 +12,11 @@ module tb_epoch_bench
   localparam int NEAR_FRAMES = 400;
   localparam int POOL_PAGES = 48;
   localparam int FAR_FRAMES = 900;
-  localparam int IN_FLIGHT_LIMIT = 300;
+  // Keep the halves in flight within what the build can hold, with room for
+  // the appends of one cycle and a held request
+  localparam int IN_FLIGHT_BUILD = BANKS * CFG.hosts * (CFG.xq_depth + 1) + NC * CFG.trackers;
+  localparam int IN_FLIGHT_LIMIT =
+      (IN_FLIGHT_BUILD - 2 * BANKS - 1 < 300) ? IN_FLIGHT_BUILD - 2 * BANKS - 1 : 300;
   localparam longint NEAR_STACK_BASE = 'h1000;
   localparam longint FAR_STACK_BASE = 'h2000;
   localparam longint DFQ_BASE = 'h3000;
@@ -62,6 +66,7 @@ module tb_epoch_bench
   logic fatal_set;
   logic fault_valid;
   gx_fault_t fault;
+  logic [NN:0] fault_lost;
 
   // Results
   int checks = 0;
@@ -123,6 +128,8 @@ module tb_epoch_bench
   int ring_wraps = 0;
   int bubble_pops = 0;
   int fatal_count = 0;
+  int lost_count = 0;
+  int overflow_count = 0;
   gx_fault_t faults[$];
 
   gx_epoch #(
@@ -153,7 +160,8 @@ module tb_epoch_bench
       .dfq_count(dfq_count),
       .fatal_set(fatal_set),
       .fault_valid(fault_valid),
-      .fault(fault)
+      .fault(fault),
+      .fault_lost(fault_lost)
   );
 
   tb_epoch_memory #(
@@ -399,6 +407,8 @@ module tb_epoch_bench
 
     // Faults
     if (fatal_set) fatal_count++;
+    lost_count += $countones(fault_lost);
+    if (dut.dfq_overflow) overflow_count++;
     if (fault_valid) begin
       faults.push_back(fault);
       check(errors_expected, $sformatf("unexpected fault, info %h", fault.info));
@@ -717,6 +727,66 @@ module tb_epoch_bench
     while (exact_gaps < start + 7) @(negedge clk);
   endtask
 
+  // Wait for the next epoch advance, then for the release that follows it
+  task automatic wait_advance();
+    int start = epoch_real;
+    while (epoch_real == start) @(negedge clk);
+    wait_cycles(20);
+  endtask
+
+  // Free the far frame of a page in each of ten epochs, then a burst
+  // The pages hold far frames below the pool size, so the frames go onto a far
+  // stack that nothing pops, past its room limit and its spill mark.
+  task automatic run_reclaim();
+    int free_start;
+    int burst;
+    $display("[%0d] reclaim: far frames of pages freed one per epoch, then back to back", cycle);
+    while (!lines_idle()) @(negedge clk);
+    for (int f = 0; f < POOL_PAGES; f++) begin
+      frame_state[1][f] = FRAME_ALLOCATED;
+      allocated[1].push_back(f);
+    end
+    free_start = FAR_FRAMES - POOL_PAGES;
+    check(free_far == GX_COUNT_W'(free_start) && dfq_count == '0, "reclaim: counts at the start");
+    wait_advance();
+    for (int k = 1; k <= 10; k++) begin
+      pop_want[0]   = 1;
+      dfree_want[1] = 1;
+      while (dfree_want[1] != 0 || pop_want[0] != 0) @(negedge clk);
+      wait_cycles(4);
+      check(dfq_count == GX_COUNT_W'(1), $sformatf(
+            "reclaim: dfq_count %0d after free %0d, expected 1", dfq_count, k));
+      wait_advance();
+      $display("[%0d] reclaim: epoch %0d, free far %0d, queue %0d", cycle, epoch_real, free_far,
+               dfq_count);
+      check(free_far == GX_COUNT_W'(free_start + k) && dfq_count == '0, $sformatf(
+            "reclaim: free far %0d and queue %0d after free %0d, expected %0d and 0",
+            free_far,
+            dfq_count,
+            k,
+            free_start + k
+            ));
+    end
+
+    // Free the other frames back to back
+    burst = allocated[1].size();
+    dfree_want[1] = burst;
+    while (dfree_want[1] != 0) @(negedge clk);
+    wait_cycles(4);
+    check(dfq_count == GX_COUNT_W'(burst), $sformatf(
+          "reclaim: dfq_count %0d after a burst of %0d frees", dfq_count, burst));
+    wait_advance();
+    for (int i = 0; i < 2000 && dfq_count != '0; i++) @(negedge clk);
+    check(free_far == GX_COUNT_W'(free_start + 10 + burst) && dfq_count == '0, $sformatf(
+          "reclaim: free far %0d and queue %0d after the burst, expected %0d and 0",
+          free_far,
+          dfq_count,
+          free_start + 10 + burst
+          ));
+    check(faults.size() == 0 && fatal_count == 0, "reclaim: no list fault");
+    while (!lines_idle()) @(negedge clk);
+  endtask
+
   task automatic run_stack(int tier);
     int spilled;
     int filled;
@@ -947,6 +1017,8 @@ module tb_epoch_bench
     run_wrap();
     init_frames();
     run_period();
+    run_reclaim();
+    init_frames();
     run_stack(0);
     run_stack(1);
     run_init_midway();
@@ -975,6 +1047,9 @@ module tb_epoch_bench
         write_waits, read_waits, ring_wraps, bubble_pops, memory.overtakes, memory.slow_acks);
     $display("coverage: faults %0d, fatal pulses %0d, memory errors %0d", faults.size(),
              fatal_count, memory.errors_sent);
+    check(faults.size() + lost_count == memory.errors_sent + overflow_count,
+          $sformatf("%0d faults and %0d lost for %0d failed lines and %0d overflows",
+                    faults.size(), lost_count, memory.errors_sent, overflow_count));
     check(stall_cycles > 0 && exact_gaps >= 7, "epoch scenarios reached");
     check(spills[0] > 2 && spills[1] > 2 && spills[2] > 20, "every list spilled");
     check(fills[0] > 1 && fills[1] > 1 && fills[2] > 20, "every list filled");
