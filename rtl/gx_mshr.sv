@@ -28,6 +28,7 @@ module gx_mshr
 
     // Fills wait for a write-back credit and for a set without an install
     input logic buffer_available,
+    input logic [CFG.writebacks-1:0] buffer_reusable,
     input logic address_install,
     input logic [GX_SET_W-1:0] address_install_set,
     input logic read_install,
@@ -67,6 +68,7 @@ module gx_mshr
   localparam int unsigned HOST_INDEX_W = (CFG.hosts > 1) ? $clog2(CFG.hosts) : 1;
   localparam int unsigned ENTRY_INDEX_W = (MISS_PER_HOST > 1) ? $clog2(MISS_PER_HOST) : 1;
   localparam int unsigned MSHR_INDEX_W = $clog2(CFG.mshrs);
+  localparam int unsigned BUFFER_INDEX_W = $clog2(CFG.writebacks);
 
   // Index of a host field, which is as wide as the largest build
   // verilator lint_off UNUSEDSIGNAL
@@ -80,6 +82,10 @@ module gx_mshr
 
   function automatic logic [MSHR_INDEX_W-1:0] mshr_index(logic [GX_MSHR_W-1:0] mshr);
     return mshr[MSHR_INDEX_W-1:0];
+  endfunction
+
+  function automatic logic [BUFFER_INDEX_W-1:0] buffer_slot(logic [GX_WB_W-1:0] buffer);
+    return buffer[BUFFER_INDEX_W-1:0];
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -119,6 +125,7 @@ module gx_mshr
   logic [HOSTS-1:0] park_inflight;
 
   logic [MSHRS-1:0] fill_ready;
+  logic [MSHRS-1:0] fill_reuse;
   logic [HOSTS-1:0] fill_valid;
   logic [HOSTS-1:0][MSHR_INDEX_W-1:0] fill_mshr;
   logic [HOSTS-1:0] park_valid;
@@ -179,13 +186,16 @@ module gx_mshr
   // Fills ready to enter the pipeline
   // A fill waits while a fill or relock of its set is in the address, read
   // or way-select stage, because both would choose their victim from one
-  // state.
+  // state. A fill served from a buffer entry whose write has its response
+  // takes that entry over for its victim and needs no free one, because the
+  // buffer may be full of such entries.
   always_comb begin
     logic [GX_SET_W-1:0] set;
     for (int index = 0; index < MSHRS; index++) begin
       set = tline_set(mshr_tline[index], SET_W);
+      fill_reuse[index] = from_buffer[index] && buffer_reusable[buffer_slot(buffer_index[index])];
       fill_ready[index] = mshr_valid[index] && state[index] == GX_MSHR_READY
-          && (error[index] || (buffer_available
+          && (error[index] || ((buffer_available || fill_reuse[index])
           && !(address_install && address_install_set == set)
           && !(read_install && read_install_set == set)
           && !(select_install && select_install_set == set)));
@@ -246,6 +256,7 @@ module gx_mshr
         op.error = error[fill_mshr[host]];
         op.from_buffer = from_buffer[fill_mshr[host]];
         op.buffer = buffer_index[fill_mshr[host]];
+        op.reuse_buffer = fill_reuse[fill_mshr[host]] && !error[fill_mshr[host]];
         op.near_chan = near_chan[fill_mshr[host]];
         if (!error[fill_mshr[host]] && rop_is_host(first.kind)) begin
           op.with_request = 1'b1;

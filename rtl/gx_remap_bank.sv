@@ -176,6 +176,8 @@ module gx_remap_bank
   logic [GX_TLINE_W-1:0] push_tline;
   logic [GX_HOST_W-1:0] push_owner;
   gx_tline_t push_data;
+  logic push_reuse;
+  logic [GX_WB_W-1:0] push_reuse_index;
   logic buffer_take;
   logic buffer_return;
   logic buffer_available;
@@ -183,6 +185,7 @@ module gx_remap_bank
   logic [GX_WB_W-1:0] buffer_release_index;
   logic [CFG.writebacks-1:0] buffer_newest;
   logic [CFG.writebacks-1:0] buffer_error;
+  logic [CFG.writebacks-1:0] buffer_reusable;
   logic relock_grant;
   logic relock_done;
   logic relock_bounce;
@@ -336,6 +339,8 @@ module gx_remap_bank
       .push_tline(push_tline),
       .push_owner(push_owner),
       .push_data(push_data),
+      .push_reuse(push_reuse),
+      .push_reuse_index(push_reuse_index),
       .buffer_return(buffer_return),
       .buffer_release_valid(buffer_release_valid),
       .buffer_release_index(buffer_release_index),
@@ -387,6 +392,7 @@ module gx_remap_bank
       .internal_op(internal_op),
       .free_entry(free_entry),
       .buffer_available(buffer_available),
+      .buffer_reusable(buffer_reusable),
       .address_install(address_install),
       .address_install_set(address_install_set),
       .read_install(read_install),
@@ -413,7 +419,9 @@ module gx_remap_bank
 
   // Fill and relock data is read in the way-select stage
   assign data_read_valid = select_valid && rop_is_install(select_op.kind) && !select_op.error;
-  assign buffer_take = grant_valid && rop_is_install(grant_op.kind) && !grant_op.error;
+  assign buffer_take = grant_valid && rop_is_install(
+      grant_op.kind
+  ) && !grant_op.error && !grant_op.reuse_buffer;
   assign relock_grant = grant_valid && grant_op.kind == GX_ROP_RELOCK;
 
   gx_walker #(
@@ -445,6 +453,8 @@ module gx_remap_bank
       .push_tline(push_tline),
       .push_owner(push_owner),
       .push_data(push_data),
+      .push_reuse(push_reuse),
+      .push_reuse_index(push_reuse_index),
       .buffer_take(buffer_take),
       .buffer_return(buffer_return),
       .buffer_available(buffer_available),
@@ -452,6 +462,7 @@ module gx_remap_bank
       .buffer_release_index(buffer_release_index),
       .buffer_newest(buffer_newest),
       .buffer_error(buffer_error),
+      .buffer_reusable(buffer_reusable),
       .address_install(address_install),
       .address_install_set(address_install_set),
       .read_install(read_install),

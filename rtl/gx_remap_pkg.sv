@@ -40,7 +40,9 @@ package gx_remap_pkg;
 
   // The table line of a fill, relock or visit travels in page[28:4]. A fill
   // that also translates the host read or write at the head of its MSHR
-  // carries that request in the host fields and its whole page.
+  // carries that request in the host fields and its whole page. A fill or
+  // relock with reuse_buffer set writes its victim back through its own
+  // buffer entry and holds no reservation.
   typedef struct packed {
     gx_rop_kind_e kind;
     gx_rop_source_e source;
@@ -57,6 +59,7 @@ package gx_remap_pkg;
     logic from_buffer;
     logic [GX_NEAR_W-1:0] near_chan;
     logic [GX_WB_W-1:0] buffer;
+    logic reuse_buffer;
     logic with_request;
     logic request_write;
   } gx_rop_t;

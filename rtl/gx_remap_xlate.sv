@@ -58,6 +58,8 @@ module gx_remap_xlate
     output logic [GX_TLINE_W-1:0] push_tline,
     output logic [GX_HOST_W-1:0] push_owner,
     output gx_tline_t push_data,
+    output logic push_reuse,
+    output logic [GX_WB_W-1:0] push_reuse_index,
     output logic buffer_return,
     output logic buffer_release_valid,
     output logic [GX_WB_W-1:0] buffer_release_index,
@@ -566,7 +568,7 @@ module gx_remap_xlate
 
   // Return the write-back credit that a fill or relock did not use
   assign install_op = rop_is_install(xlate_op.kind) && !xlate_op.error;
-  assign buffer_return = xlate_valid && install_op && !buffer_taken;
+  assign buffer_return = xlate_valid && install_op && !xlate_op.reuse_buffer && !buffer_taken;
   assign buffer_release_index = xlate_op.buffer;
   assign relock_index = xlate_op.buffer;
 
@@ -575,6 +577,8 @@ module gx_remap_xlate
   assign push_tline = tline_build(xlate_way_tag, set, GX_BANK_W'(BANK), SET_W, CFG.banks);
   assign push_owner = xlate_way_owner;
   assign push_data = xlate_line;
+  assign push_reuse = xlate_op.reuse_buffer;
+  assign push_reuse_index = xlate_op.buffer;
 
   // Lines held by each host
   gx_remap_quota #(

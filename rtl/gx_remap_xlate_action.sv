@@ -134,6 +134,11 @@ module gx_remap_xlate_action
             action = GX_ACT_LOCK;
           end else if (xlate_victim_found) begin
             action = GX_ACT_INSTALL;
+          end else if (xlate_set_locked) begin
+            // Drop the line when every way is locked, because it can never
+            // be put back. Every later miss in the set fails, so the stale
+            // copy in memory is never used.
+            action = GX_ACT_SKIP;
           end else begin
             action = GX_ACT_BOUNCE;
           end

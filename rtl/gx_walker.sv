@@ -47,6 +47,8 @@ module gx_walker
     input logic [GX_TLINE_W-1:0] push_tline,
     input logic [GX_HOST_W-1:0] push_owner,
     input gx_tline_t push_data,
+    input logic push_reuse,
+    input logic [GX_WB_W-1:0] push_reuse_index,
     input logic buffer_take,
     input logic buffer_return,
     output logic buffer_available,
@@ -54,6 +56,7 @@ module gx_walker
     input logic [GX_WB_W-1:0] buffer_release_index,
     output logic [CFG.writebacks-1:0] buffer_newest,
     output logic [CFG.writebacks-1:0] buffer_error,
+    output logic [CFG.writebacks-1:0] buffer_reusable,
 
     // Relocks
     input logic address_install,
@@ -299,6 +302,8 @@ module gx_walker
       .push_tline(push_tline),
       .push_owner(push_owner),
       .push_data(push_data),
+      .push_reuse(push_reuse),
+      .push_reuse_index(push_reuse_index),
       .take(buffer_take),
       .give(buffer_return),
       .available(buffer_available),
@@ -328,6 +333,7 @@ module gx_walker
       .relock_done_index(relock_index),
       .newest(buffer_newest),
       .failed(buffer_error),
+      .reusable(buffer_reusable),
       .entry_tline(buffer_tline),
       .entry_owner(buffer_owner)
   );
@@ -353,8 +359,11 @@ module gx_walker
   end
 
   // Offer a relock when its set has no install in flight
+  // A relock writes its victim back through its own entry, so it never waits
+  // for a free one. Only relocks can free a buffer that is full of failed
+  // write-backs.
   assign relock_set = tline_set(buffer_relock_tline, SET_W);
-  assign relock_valid = buffer_relock_valid && buffer_available
+  assign relock_valid = buffer_relock_valid
       && !(address_install && address_install_set == relock_set)
       && !(read_install && read_install_set == relock_set)
       && !(select_install && select_install_set == relock_set);
@@ -367,6 +376,7 @@ module gx_walker
     relock_op.page = {buffer_relock_tline, GX_SLOT_IN_TLINE_W'(0)};
     relock_op.from_buffer = 1'b1;
     relock_op.buffer = buffer_relock_index;
+    relock_op.reuse_buffer = 1'b1;
   end
 
   // Table init walk

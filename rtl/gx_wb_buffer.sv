@@ -15,6 +15,10 @@ module gx_wb_buffer
     input logic [GX_HOST_W-1:0] push_owner,
     input gx_tline_t push_data,
 
+    // Victim of a fill or relock that takes over the entry it came from
+    input logic push_reuse,
+    input logic [GX_WB_W-1:0] push_reuse_index,
+
     // Entries reserved by fills and relocks in the pipeline
     input  logic take,
     input  logic give,
@@ -56,6 +60,7 @@ module gx_wb_buffer
 
     output logic [CFG.writebacks-1:0] newest,
     output logic [CFG.writebacks-1:0] failed,
+    output logic [CFG.writebacks-1:0] reusable,
     output logic [CFG.writebacks-1:0][GX_TLINE_W-1:0] entry_tline,
     output logic [CFG.writebacks-1:0][GX_HOST_W-1:0] entry_owner
 );
@@ -89,6 +94,8 @@ module gx_wb_buffer
   logic finished_pinned;
   logic [ENTRIES-1:0] relock_ready;
   logic [INDEX_W-1:0] push_index;
+  logic [INDEX_W-1:0] reuse_entry;
+  logic push_new;
   logic [INDEX_W-1:0] lookup_entry;
   logic [INDEX_W-1:0] issue_entry;
   logic [INDEX_W-1:0] relock_entry;
@@ -121,6 +128,7 @@ module gx_wb_buffer
   // Narrow the indexes coming in and widen those going out
   always_comb begin
     release_entry = entry_index(release_index);
+    reuse_entry = entry_index(push_reuse_index);
     relock_done_entry = entry_index(relock_done_index);
     for (int chan = 0; chan < NN; chan++) begin
       response_entry[chan] = entry_index(response_index[chan]);
@@ -144,7 +152,7 @@ module gx_wb_buffer
       ready_to_issue[entry] = valid[entry] && !issued[entry] && !blocked[entry];
       relock_ready[entry] = valid[entry] && relock_pending[entry] && !relock_busy[entry];
     end
-    push_index   = lowest(~valid);
+    push_index   = push_reuse ? reuse_entry : lowest(~valid);
     lookup_hit   = lookup_valid && (lookup_match != '0);
     lookup_entry = lowest(lookup_match);
 
@@ -167,12 +175,20 @@ module gx_wb_buffer
   assign entry_tline = tline;
   assign entry_owner = owner;
 
+  // Find the entries a fill can take over for its victim
+  // Once the write has its response and no relock is left, only the fill
+  // that pinned the entry still needs it.
+  assign reusable = valid & responded & ~relock_pending & ~relock_busy;
+
+  // Count only pushes into a free entry
+  assign push_new = push_valid && !push_reuse;
+
   // Reservations of fills and relocks in flight
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserved <= '0;
     end else begin
-      reserved <= reserved + RESERVED_W'(take) - RESERVED_W'(push_valid) - RESERVED_W'(give);
+      reserved <= reserved + RESERVED_W'(take) - RESERVED_W'(push_new) - RESERVED_W'(give);
     end
   end
 
@@ -198,7 +214,7 @@ module gx_wb_buffer
     if (!rst_n) begin
       available <= 1'b1;
     end else begin
-      available <= available_after[{finished_pinned, take, push_valid, give}];
+      available <= available_after[{finished_pinned, take, push_new, give}];
     end
   end
 
@@ -229,7 +245,9 @@ module gx_wb_buffer
 
       // Take a dirty victim as the newest copy of its line
       // A free entry is never pinned or waiting on a relock, so the push
-      // leaves those flags alone and keeps off their late paths.
+      // leaves those flags alone and keeps off their late paths. A reused
+      // entry has them cleared in the same cycle by the release or the relock
+      // that pushes into it.
       if (push_valid) begin
         valid[push_index] <= 1'b1;
         tline[push_index] <= push_tline;
@@ -242,6 +260,9 @@ module gx_wb_buffer
         for (int entry = 0; entry < ENTRIES; entry++) begin
           if (same_line[entry]) begin
             newest[entry] <= 1'b0;
+          end
+          if (push_reuse) begin
+            older[entry][reuse_entry] <= 1'b0;
           end
         end
       end
@@ -310,14 +331,26 @@ module gx_wb_buffer
     (~valid & (pinned | relock_pending | relock_busy)) == '0);
 
   a_push_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> reserved != '0 && valid != '1);
+  assert property (@(posedge clk) disable iff (!rst_n) push_new |-> reserved != '0 && valid != '1);
+
+  a_reuse_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push_valid && push_reuse |-> valid[reuse_entry] && responded[reuse_entry]
+      && (relock_done && relock_done_entry == reuse_entry
+          || release_valid && release_entry == reuse_entry && !relock_pending[reuse_entry]
+             && !relock_busy[reuse_entry]));
+
+  a_reuse_not_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push_valid && push_reuse |-> !(lookup_hit && lookup_entry == reuse_entry)
+      && (!pinned[reuse_entry] || release_valid && release_entry == reuse_entry));
 
   a_reserved_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(reserved) <= ENTRIES);
 
   a_give_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-    give |-> 32'(reserved) + 32'(take) >= 1 + 32'(push_valid));
+    give |-> 32'(reserved) + 32'(take) >= 1 + 32'(push_new));
 
   a_one_newest :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> $onehot0(lookup_match));

@@ -751,6 +751,151 @@ task automatic test_locked_set_misses();
            terr_count - terr_before, fault_read_count - faults_before);
 endtask
 
+// Relocks that write their victim back through their own entry, and relocks
+// dropped because every way of their set is locked
+int cover_relock_reuse;
+int cover_relock_drop;
+
+always @(posedge clk) begin
+  if (rst_n && dut.u_xlate.xlate_valid
+      && dut.u_xlate.xlate_op.kind == gx_remap_pkg::GX_ROP_RELOCK) begin
+    cover_relock_reuse += int'(dut.u_xlate.action == gx_remap_pkg::GX_ACT_INSTALL
+                               && dut.push_valid);
+    cover_relock_drop += int'(dut.u_xlate.action == gx_remap_pkg::GX_ACT_SKIP
+                              && !dut.u_xlate.xlate_hit && !dut.u_xlate.xlate_victim_found
+                              && dut.u_xlate.xlate_set_locked);
+  end
+end
+
+// A write-back buffer full of failed write-backs
+// Every write of one set is held and then fails. Reads of promoted pages of
+// the set evict its dirty lines until the buffer is full, and each line they
+// fill becomes dirty, because the read sets the access bit of a near page.
+// The relocks must run while the buffer is full, the misses queued behind it
+// must complete, and once every way holds a locked line, each failed line
+// left over is dropped and its misses fail.
+task automatic test_failed_buffer();
+  int set;
+  int lines[$];
+  int extra[$];
+  int failed_lines[$];
+  int reads_before[int];
+  int errors_before;
+  int write_faults_before;
+  int terr_before;
+  int lost_before;
+  int reuse_before;
+  int drop_before;
+  int failures;
+  int drops;
+  int fetched;
+  set = -1;
+  for (int candidate = 0; candidate < SETS && set < 0; candidate++) begin
+    if (locked_in_set(candidate) == 0 && set_lines[candidate].size() >= 2 * WAYS + 2) begin
+      set = candidate;
+    end
+  end
+  check(set >= 0, "set for a buffer of failed write-backs");
+  if (set < 0) begin
+    return;
+  end
+  foreach (set_lines[set][index]) begin
+    touched[set_lines[set][index]] = 1;
+    if (index < 2) begin
+      extra.push_back(set_lines[set][index]);
+    end else begin
+      lines.push_back(set_lines[set][index]);
+    end
+  end
+
+  // Promote one page of every line, which leaves the lines dirty
+  foreach (lines[index]) begin
+    run_migration(page_of(lines[index], 3), 1);
+  end
+  wait_idle("promoted pages of the set");
+
+  // Evict dirty lines with held, failing writes until the buffer is full
+  errors_before = write_errors_fired;
+  write_faults_before = fault_write_count;
+  lost_before = fault_lost_count;
+  reuse_before = cover_relock_reuse;
+  drop_before = cover_relock_drop;
+  foreach (set_lines[set][index]) begin
+    hold_write[set_lines[set][index]] = 1;
+    write_error_armed[set_lines[set][index]] = 1;
+  end
+  for (int round = 0; round < 2 && dut.u_walker.u_buffer.valid != '1; round++) begin
+    foreach (lines[index]) begin
+      if (dut.u_walker.u_buffer.valid != '1) begin
+        issue(line_owner(lines[index]), 1'b0, page_of(lines[index], 3), 0);
+        wait_requests("read a promoted page");
+        wait_cycles(20);
+      end
+    end
+  end
+  check(dut.u_walker.u_buffer.valid == '1, "write-back buffer full of held write-backs");
+
+  // Queue misses behind the full buffer
+  terr_before = terr_count;
+  foreach (extra[index]) begin
+    issue(line_owner(extra[index]), 1'b0, page_of(extra[index], 0), 0);
+    issue(line_owner(extra[index]), 1'b1, page_of(extra[index], 1), 1);
+  end
+  wait_cycles(300);
+  check(outstanding_count() != 0, "misses wait while the buffer is full");
+
+  // Fail the held writes
+  foreach (set_lines[set][index]) begin
+    hold_write.delete(set_lines[set][index]);
+  end
+  wait_idle("buffer of failed write-backs", 20000);
+  failures = write_errors_fired - errors_before;
+  drops = cover_relock_drop - drop_before;
+  check(dut.u_walker.u_buffer.valid == '0, "write-back buffer drained");
+  check(failures > WAYS, $sformatf("more failed lines than ways (%0d)", failures));
+  check(fault_write_count - write_faults_before == failures, "table write fault per failure");
+  check(drops == failures - WAYS, $sformatf(
+        "failed lines beyond the ways dropped (%0d of %0d)", drops, failures - WAYS));
+  check(cover_relock_reuse > reuse_before, "relocks wrote dirty victims through their entries");
+  check(terr_count - terr_before == 2 * extra.size(), $sformatf(
+        "misses behind the buffer fail in the locked set (%0d of %0d)",
+        terr_count - terr_before,
+        2 * extra.size()
+        ));
+  check(fault_lost_count == lost_before, "no fault lost");
+
+  // Read every failed line: locked ones hit, dropped ones fail after a fetch
+  foreach (set_lines[set][index]) begin
+    int tline;
+    tline = set_lines[set][index];
+    write_error_armed.delete(tline);
+    if (locked_line[tline] && !(tline inside {extra})) begin
+      failed_lines.push_back(tline);
+      reads_before[tline] = memory_reads.exists(tline) ? memory_reads[tline] : 0;
+    end
+  end
+  check(failed_lines.size() == failures, "failed lines known");
+  terr_before = terr_count;
+  foreach (failed_lines[index]) begin
+    issue(line_owner(failed_lines[index]), 1'b0, page_of(failed_lines[index], 2), 0);
+  end
+  wait_idle("reads of the failed lines");
+  fetched = 0;
+  foreach (reads_before[tline]) begin
+    fetched += int'((memory_reads.exists(tline) ? memory_reads[tline] : 0) != reads_before[tline]);
+  end
+  check(terr_count - terr_before == drops && fetched == drops, $sformatf(
+        "%0d failed lines locked, %0d dropped (%0d errors, %0d fetched)",
+        failures - drops,
+        drops,
+        terr_count - terr_before,
+        fetched
+        ));
+  $display(
+      "[%0d] failed buffer: set %0d, %0d failed lines, %0d relocks through their entry, %0d dropped",
+      cycle, set, failures, cover_relock_reuse - reuse_before, drops);
+endtask
+
 // A fill that reads the access bits of its set as a read of a near page sets one
 // Line A holds a near page with its access bit clear and is the oldest line of
 // its set. A read of that page and the fill of another line of the set follow

@@ -1896,6 +1896,7 @@ module gx_remap_tb #(
       test_buffer_room();
       test_fill_beside_access();
       test_locked_set_misses();
+      test_failed_buffer();
       test_fill_request_in_copy();
     end
     random_traffic("random", LARGE ? 20000 : 30000, bank_lines, 20, 3, 0);
