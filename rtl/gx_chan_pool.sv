@@ -88,6 +88,8 @@ module gx_chan_pool
   logic [COUNT_W-1:0] copy_used;
   logic read_taken;
   logic write_taken;
+  logic fully_reserved;
+  logic [HOSTS-1:0] holds_none;
 
   logic [SUM_W-1:0] claimed;
   logic room_one;
@@ -100,9 +102,11 @@ module gx_chan_pool
   logic [USED_W-1:0] write_min;
   logic [USED_W-1:0] write_max;
   logic read_under_max;
+  logic read_lent;
   logic read_reserved;
   logic read_alone;
   logic write_under_max;
+  logic write_lent;
   logic write_reserved;
   logic write_alone;
   logic same_host;
@@ -113,6 +117,30 @@ module gx_chan_pool
 
   if (POOL < 2 || POOL > CFG.trackers) begin : g_pool_check
     $error("gx_chan_pool: the host pool needs at least two trackers");
+  end
+
+  // Flag reservations that leave no tracker shared
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fully_reserved <= 1'b0;
+    end else begin
+      logic [SUM_W-1:0] total;
+      total = '0;
+      for (int h = 0; h < HOSTS; h++) begin
+        total += SUM_W'(tracker_min[h]);
+      end
+      fully_reserved <= (total >= POOL_SIZE);
+    end
+  end
+
+  // Lend one tracker to each host that holds none
+  // With the pool fully reserved a host without a reservation finds no room
+  // for good, so it may take a free tracker that another host has reserved.
+  // It holds at most one, because the sum stays at the pool or above.
+  always_comb begin
+    for (int h = 0; h < HOSTS; h++) begin
+      holds_none[h] = (used[h] == '0);
+    end
   end
 
   // Measure the room left after every reservation
@@ -142,11 +170,13 @@ module gx_chan_pool
   // Each side issues from a tracker index fetched the cycle before, so no
   // index depends on the other side's late decision.
   assign read_under_max = (read_max == '0) || (read_used < read_max);
-  assign read_reserved = (read_used < read_min);
+  assign read_lent = fully_reserved && holds_none[read_host];
+  assign read_reserved = (read_used < read_min) || read_lent;
   assign read_alone = read_slot_valid && read_under_max && (read_reserved || room_one);
 
   assign write_under_max = (write_max == '0) || (write_used < write_max);
-  assign write_reserved = (write_used < write_min);
+  assign write_lent = fully_reserved && holds_none[write_host];
+  assign write_reserved = (write_used < write_min) || write_lent;
   assign write_alone = write_slot_valid && write_under_max && (write_reserved || room_one);
 
   // Check both sides together
@@ -207,7 +237,7 @@ module gx_chan_pool
       for (int h = 0; h < HOSTS; h++) begin
         hint[h] <= any_free
             && (tracker_max[h] == '0 || used[h] < USED_W'(tracker_max[h]))
-            && (used[h] < USED_W'(tracker_min[h]) || room_one);
+            && (used[h] < USED_W'(tracker_min[h]) || room_one || (fully_reserved && holds_none[h]));
       end
     end
   end
@@ -373,6 +403,11 @@ module gx_chan_pool
     copy_free_valid |-> 32'(copy_free_tracker) < POOL
     && copy_owned[INDEX_W'(copy_free_tracker)]);
 
+
+  a_lent_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fully_reserved && read_take && write_take && same_host && read_min <= USED_W'(1)
+    |-> !read_lent);
 
   a_copy_used_matches :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(copy_used) == $countones(copy_owned));

@@ -13,7 +13,9 @@ module tb_chan_pool;
   localparam int COPY = CFG.copy_trackers;
   localparam int TRACKERS = CFG.trackers;
   localparam int RUN_CYCLES = 6000;
+  localparam int SHORT_CYCLES = 2000;
   localparam int DRAIN_LIMIT = 20000;
+  localparam int UNLIMITED = -1;
 
   // Memory slow enough that the address port can fill every reservation
   initial set_memory(400, 450, 4, 100);
@@ -30,7 +32,11 @@ module tb_chan_pool;
   int host_peak[HOSTS];
   int host_done[HOSTS];
   int host_expected[HOSTS];
-  logic [GX_TAG_W-1:0] tag_busy[HOSTS][256];
+  int host_done_before[HOSTS];
+  logic host_active[HOSTS];
+  int host_budget[HOSTS];
+  logic lending;
+  logic tag_busy[HOSTS][256];
   int token_line;
   int write_line;
   logic [9:0] token_source[QUEUES];
@@ -118,7 +124,8 @@ module tb_chan_pool;
           read_expected[source] = 1'b1;
           read_address[source] = entry.caddr;
           token_line = (token_line + 1) % 64;
-        end else if (hosts_on && !tag_busy[h][next_tag[h]]) begin
+        end else if (hosts_on && host_active[h] && host_budget[h] != 0
+            && !tag_busy[h][next_tag[h]]) begin
           entry.kind  = GX_XQ_READ;
           entry.tag   = GX_TAG_W'(next_tag[h]);
           entry.caddr = host_line(h, next_page[h], b);
@@ -132,6 +139,9 @@ module tb_chan_pool;
           tag_busy[h][next_tag[h]] = 1'b1;
           next_tag[h] = (next_tag[h] + 1) % 256;
           host_expected[h]++;
+          if (host_budget[h] > 0) begin
+            host_budget[h]--;
+          end
         end else begin
           continue;
         end
@@ -263,7 +273,19 @@ module tb_chan_pool;
     end
   endtask
 
+  // Note whether the reservations leave no tracker shared
+  task automatic set_lending();
+    int reserved;
+    reserved = 0;
+    for (int h = 0; h < HOSTS; h++) begin
+      reserved += int'(regs.host[h].tracker_min);
+    end
+    lending = (reserved >= POOL);
+  endtask
+
   // Keep every host's unused reservation free
+  // With the pool fully reserved, a host that holds no tracker may borrow one
+  // from the idle reservations, and copies take no pool tracker.
   task automatic check_reservations();
     int claimed;
     claimed = copies_on_pool;
@@ -272,20 +294,51 @@ module tb_chan_pool;
           host_used[h] : int'(regs.host[h].tracker_min);
     end
     checks++;
-    if (claimed > POOL) begin
+    if (!lending && claimed > POOL) begin
       fail($sformatf("copies on the pool and host reservations add up to %0d", claimed));
+    end
+    if (lending && copies_on_pool != 0) begin
+      fail($sformatf("copies hold %0d pool trackers with the pool fully reserved", copies_on_pool));
+    end
+    for (int h = 0; h < HOSTS; h++) begin
+      int limit;
+      limit = (regs.host[h].tracker_min == '0) ? 1 : int'(regs.host[h].tracker_min);
+      if (lending && host_used[h] > limit) begin
+        fail($sformatf(
+             "host %0d holds %0d trackers with the pool fully reserved, limit %0d",
+             h,
+             host_used[h],
+             limit
+             ));
+      end
     end
   endtask
 
-  // Run hosts and copies together, then drain
+  // Run every host with the same limits
   task automatic run_phase(string name, int unsigned minimum, int unsigned maximum);
-    int waited;
     $display("%0t phase %s: HOST_TRACKER_MIN %0d, HOST_TRACKER_MAX %0d", $time, name, minimum,
              maximum);
     for (int h = 0; h < HOSTS; h++) begin
       regs.host[h].tracker_min = 9'(minimum);
       regs.host[h].tracker_max = 9'(maximum);
+      host_active[h] = 1'b1;
+      host_budget[h] = UNLIMITED;
+    end
+    run_hosts(name, RUN_CYCLES);
+    for (int h = 0; h < HOSTS; h++) begin
+      if (host_peak[h] < int'(minimum)) begin
+        fail($sformatf("host %0d held only %0d trackers, reserved %0d", h, host_peak[h], minimum));
+      end
+    end
+  endtask
+
+  // Run the active hosts and copies together, then drain
+  task automatic run_hosts(string name, int cycles);
+    int waited;
+    set_lending();
+    for (int h = 0; h < HOSTS; h++) begin
       host_peak[h] = 0;
+      host_done_before[h] = host_done[h];
     end
     copies_peak = 0;
     pool_copies_peak = 0;
@@ -293,7 +346,7 @@ module tb_chan_pool;
     copy_writes_done = 0;
     hosts_on = 1'b1;
     copies_on = 1'b1;
-    repeat (RUN_CYCLES) @(posedge clk);
+    repeat (cycles) @(posedge clk);
     hosts_on = 1'b0;
     copies_on = 1'b0;
 
@@ -313,13 +366,16 @@ module tb_chan_pool;
       if (host_done[h] != host_expected[h]) begin
         fail($sformatf("host %0d completed %0d of %0d reads", h, host_done[h], host_expected[h]));
       end
-      if (host_peak[h] < int'(minimum)) begin
-        fail($sformatf("host %0d held only %0d trackers, reserved %0d", h, host_peak[h], minimum));
-      end
     end
     $display(
         "%0t %s: %0d copy reads and %0d copy writes, at most %0d copies in flight, %0d on pool trackers",
         $time, name, copy_reads_done, copy_writes_done, copies_peak, pool_copies_peak);
+    for (int h = 0; h < HOSTS; h++) begin
+      if (host_active[h]) begin
+        $display("%0t %s: host %0d completed %0d reads, held at most %0d trackers", $time, name, h,
+                 host_done[h] - host_done_before[h], host_peak[h]);
+      end
+    end
   endtask
 
   initial begin
@@ -331,12 +387,16 @@ module tb_chan_pool;
     write_line = 0;
     copies_on_pool = 0;
     copies_total = 0;
+    lending = 1'b0;
     for (int h = 0; h < HOSTS; h++) begin
       next_tag[h] = 0;
       next_page[h] = 0;
       host_used[h] = 0;
       host_done[h] = 0;
       host_expected[h] = 0;
+      host_done_before[h] = 0;
+      host_active[h] = 1'b1;
+      host_budget[h] = UNLIMITED;
       for (int t = 0; t < 256; t++) tag_busy[h][t] = 1'b0;
     end
     for (int s = 0; s < 1024; s++) begin
@@ -377,6 +437,41 @@ module tb_chan_pool;
     end
     if (copy_reads_done == 0 || copy_writes_done == 0) begin
       fail("copies stopped with the pool fully reserved");
+    end
+
+    // Reserve the whole pool for an idle host 0
+    // Every other host has no reservation, borrows one tracker and is answered.
+    set_memory(40, 60, 4, 100);
+    $display("%0t phase idle owner: HOST_TRACKER_MIN %0d for idle host 0, 0 for the others", $time,
+             POOL);
+    for (int h = 0; h < HOSTS; h++) begin
+      regs.host[h].tracker_min = (h == 0) ? 9'(POOL) : 9'd0;
+      regs.host[h].tracker_max = 9'd0;
+      host_active[h] = (h != 0);
+      host_budget[h] = UNLIMITED;
+    end
+    run_hosts("idle owner", SHORT_CYCLES);
+    for (int h = 1; h < HOSTS; h++) begin
+      if (host_peak[h] != 1) begin
+        fail($sformatf("host %0d held at most %0d trackers, expected one on loan", h, host_peak[h]
+             ));
+      end
+    end
+
+    // Reserve more than the pool for two busy hosts
+    // The reserved hosts share what they leave, and the others borrow.
+    set_memory(400, 450, 4, 100);
+    $display("%0t phase over: HOST_TRACKER_MIN 200 and 100 for hosts 0 and 1, 0 for the others",
+             $time);
+    for (int h = 0; h < HOSTS; h++) begin
+      regs.host[h].tracker_min = (h == 0) ? 9'd200 : (h == 1) ? 9'd100 : 9'd0;
+      regs.host[h].tracker_max = 9'd0;
+      host_active[h] = 1'b1;
+      host_budget[h] = (h < 2) ? UNLIMITED : 8;
+    end
+    run_hosts("over", SHORT_CYCLES);
+    if (host_peak[0] + host_peak[1] < POOL - (HOSTS - 2)) begin
+      fail($sformatf("hosts 0 and 1 held only %0d and %0d trackers", host_peak[0], host_peak[1]));
     end
 
     if (memory_errors != 0) begin
