@@ -31,6 +31,10 @@ module gx_tests;
   gx_test_share_change u_share_change ();
   gx_test_hot_lines u_hot_lines ();
   gx_test_drain_wait u_drain_wait ();
+  gx_test_reclaim u_reclaim ();
+  gx_test_wb_fail u_wb_fail ();
+  gx_test_tracker_min u_tracker_min ();
+  gx_test_fault_lost u_fault_lost ();
 
   initial begin
     string name;
@@ -65,6 +69,10 @@ module gx_tests;
       "share_change": u_share_change.run();
       "hot_lines": u_hot_lines.run();
       "drain_wait": u_drain_wait.run();
+      "reclaim": u_reclaim.run();
+      "wb_fail": u_wb_fail.run();
+      "tracker_min": u_tracker_min.run();
+      "fault_lost": u_fault_lost.run();
       default: begin
         fail($sformatf("no test named '%s'", name));
         tb.finish_test();
