@@ -9,7 +9,11 @@ response to the host. It moves 4 KiB pages between the tiers while traffic
 runs. This document specifies everything you can see at the ports and the
 registers. The register map itself is in *Groix-MTC registers*.
 
-The block is built in two sizes from one configuration struct.
+Builds
+------
+
+The block is delivered as three builds of one configuration struct. The
+layout build keeps every unit of the large build at small sizes.
 
 .. list-table:: Builds
    :header-rows: 1
@@ -19,19 +23,87 @@ The block is built in two sizes from one configuration struct.
      - Hosts
      - Near channels
      - Far channels
-     - Remap cache lines
    * - Large
      - ``gx_top_large``
      - 8
      - 2
      - 2
-     - 8,192
    * - Small
      - ``gx_top_small``
      - 2
      - 1
      - 1
+   * - Layout
+     - ``gx_top_layout``
+     - 2
+     - 1
+     - 1
+
+The sizes that you see at the ports and registers depend on the build.
+
+.. list-table:: Sizes by build
+   :header-rows: 1
+
+   * - Size
+     - Large
+     - Small
+     - Layout
+   * - Request credits per host
+     - 16
+     - 16
+     - 4
+   * - Migration slots
+     - 16
+     - 16
+     - 4
+   * - Host trackers per channel
+     - 224
+     - 224
+     - 24
+   * - Copy trackers per channel
+     - 16
+     - 16
+     - 4
+   * - Copy buffer lines per far source channel
+     - 128
+     - 128
+     - 8
+   * - Copy buffer lines per near source channel
+     - 64
+     - 64
+     - 4
+   * - Command queue and completion queue entries
+     - 8
+     - 8
+     - 2
+   * - Fault log entries
+     - 32
+     - 32
+     - 4
+   * - Pin table entries
+     - 64
+     - 64
+     - 8
+   * - Hot candidates per host
+     - 64
+     - 64
+     - 8
+   * - Sketch rows x columns per far channel
+     - 4 x 1,024
+     - 4 x 1,024
+     - 2 x 64
+   * - Cold candidates per host
+     - 16
+     - 16
+     - 4
+   * - Extents per host
+     - 8
+     - 8
+     - 2
+   * - Remap cache lines
+     - 8,192
      - 2,048
+     - 256
 
 In the tables below, H is the number of hosts, NN the number of near channels
 and NF the number of far channels of the build.
@@ -184,9 +256,9 @@ Each host port carries 64-byte line reads and writes. A request names a line by
 Request credits
    The host may present a request only while it holds a request credit, and
    each request uses one. The host holds none after reset. The block returns
-   16 credits to each host, one ``host_req_credit`` pulse per cycle, starting in
-   the second cycle after reset. A credit may be used in the cycle its pulse is
-   seen. Afterwards every accepted request returns its credit once it has left
+   the request credits of its build (see `Builds`_) to each host, one
+   ``host_req_credit`` pulse per cycle, starting in the second cycle after
+   reset. A credit may be used in the cycle its pulse is seen. Afterwards every accepted request returns its credit once it has left
    the port's request queue. At most one request is accepted per cycle per
    port.
 
@@ -217,10 +289,13 @@ Responses and response credits
    sent per cycle per port. Responses return in any order.
    Every accepted request gets exactly one response. A write is answered after
    all of its memory writes have completed. A read is answered with the data of
-   the line as the ordering rules below define it.
+   the line as the ordering rules below define it. Every read answered
+   ``OKAY`` makes a single-beat AXI read of its own.
 
 Write data
-   A write with a partial strobe changes only the enabled bytes of the line.
+   A write with a partial strobe changes only the enabled bytes of the line. A
+   write with no enabled byte is still issued to memory, as an AXI write with
+   every strobe clear.
 
 Credit stall
    When a response has waited for a response credit longer than the
@@ -237,21 +312,23 @@ Flush
    already accepted run to completion, memory effects included, and their
    responses are dropped without using response credits. ``flush_done[h]`` is
    high while ``flush_req[h]`` is high and nothing of the port is
-   outstanding. A request credit or a response can still appear in the cycle
+   outstanding. You must keep ``flush_req[h]`` high until ``flush_done[h]`` is
+   high. A request credit or a response can still appear in the cycle
    ``flush_req[h]`` rises, but none after it, and response credits given during
    the flush are ignored. When you lower ``flush_req[h]``, both sides start
    again from zero credits: ``flush_done[h]`` falls in the next cycle, the block
-   returns 16 request credits one per cycle from the third cycle, and the host
-   must give its response credits again. A migration of a page of host h
+   returns its request credits one per cycle from the third cycle, and the host
+   must give its response credits again. A response credit given in the first
+   cycle with ``flush_req[h]`` low counts. A migration of a page of host h
    carries on through a flush, unaffected.
 
 Address translation and the firewall
 ------------------------------------
 
 Each host has its own pool range (``HOST_POOL_BASE``, ``HOST_POOL_PAGES``,
-with ``HOST_POOL_BASE`` a multiple of 16) and up to eight extents. Extent k of
-host h maps HPA pages ``[EXT_BASE_PAGE, EXT_BASE_PAGE + EXT_PAGE_COUNT)`` to
-pool pages starting at ``EXT_POOL_PAGE``, where ``EXT_BASE_PAGE`` is the page
+with ``HOST_POOL_BASE`` a multiple of 16) and the extents of its build (see
+`Builds`_). Extent k of host h maps HPA pages
+``[EXT_BASE_PAGE, EXT_BASE_PAGE + EXT_PAGE_COUNT)`` to pool pages starting at ``EXT_POOL_PAGE``, where ``EXT_BASE_PAGE`` is the page
 number held in ``EXT_BASE_PAGE_HI`` and ``EXT_BASE_PAGE_LO``. An extent with
 ``EXT_PAGE_COUNT`` of 0 is disabled.
 
@@ -369,14 +446,21 @@ An AXI response with ``SLVERR`` or ``DECERR`` is an error.
      - The host gets ``MEM_ERROR``, a ``HOST_MEM`` fault is logged
    * - A table read
      - Every request waiting on that table line gets ``MEM_ERROR``, the line is
-       not cached, a ``TABLE_READ`` fault is logged
+       not cached, a ``TABLE_READ`` fault is logged. A request waits on the
+       line when it reaches the translation stage of its bank while the miss
+       of the line is open, from the miss that started the read until every
+       request that joined the miss has been answered. A later request starts
+       a new table read
    * - A table write-back
-     - The line stays in the cache, locked, and is never evicted again. A
+     - The line is put back in the cache, locked, and is never evicted again. A
        ``TABLE_WRITE`` fault is logged, the fatal status and its interrupt
        cause are set, no new migration starts, running migrations finish or
        abort, and host traffic continues. Once every way of a remap cache set
        holds a locked line, a miss in that set is answered as a failed table
-       read of its line
+       read of its line. A failed line that finds every way of its set
+       already locked cannot be put back and is dropped. The changes it held
+       are then lost, the ``TABLE_WRITE`` fault of its write-back is their
+       only record, and a later miss on it is answered as a failed table read
    * - A table-init write
      - A ``TABLE_WRITE`` fault is logged, and the fatal status and its
        interrupt cause are set. Table-init still completes, and the content
@@ -386,7 +470,8 @@ An AXI response with ``SLVERR`` or ``DECERR`` is an error.
        set, no new migration starts, running migrations finish or abort, and
        host traffic continues
    * - A copy read or write
-     - The migration is aborted, a ``COPY`` fault is logged
+     - The migration is aborted, and one ``COPY`` fault is logged for it
+       however many of its copy accesses fail
 
 Configuration sequence
 ----------------------
@@ -401,9 +486,10 @@ After reset, every extent is disabled, so every host request is answered with
    If ``POOL_PAGES`` exceeds ``FAR_FRAMES`` or 2^29, the block refuses, sets
    ``STATUS.INIT_REFUSED`` and writes nothing. The release that builds
    compressed far pages refuses by the rule of `Configuration and
-   table-init`_ instead. Table-init also empties the
-   free-frame lists: near frames ``[0, NEAR_FRAMES)`` and far frames
-   ``[POOL_PAGES, FAR_FRAMES)`` are free.
+   table-init`_ instead. Table-init also empties the free-frame lists and the
+   deferred-free queue (``DFQ_COUNT`` reads 0). Near frames
+   ``[0, NEAR_FRAMES)`` and far frames ``[POOL_PAGES, FAR_FRAMES)`` are then
+   free.
 3. Program each host's pool range, extents, weight, tracker limits and
    quotas, and give quotas with the ``QUOTA`` command.
 4. Set ``CTRL.ENABLE`` to allow migrations.
@@ -453,7 +539,9 @@ These rules hold wherever two requests meet on one address or resource.
        frames. Reads go to the source frame until the commit.
    * - The commit of a migration and requests in flight
      - Requests translated before the commit use the old frame and complete
-       there. Requests translated after it use the new frame. Writes that
+       there. Requests translated after it use the new frame. A request
+       accepted after you have read the completion of the ``PIN`` or
+       ``DEMOTE`` from ``CPL`` is translated after the commit. Writes that
        reached both frames are in both.
    * - Reuse of a freed frame
      - A frame freed by a migration (the source after a commit, the destination
@@ -464,10 +552,11 @@ These rules hold wherever two requests meet on one address or resource.
 Migration
 ---------
 
-Pages move between the tiers in 4 KiB units. Up to 16 migrations run at once,
-at most ``HOST_SLOT_LIMIT`` of them for one host. Software starts a migration
-with the ``PIN`` command (to the other tier) or the ``DEMOTE`` command, which
-the policy engine turns into a migration request.
+Pages move between the tiers in 4 KiB units. One migration runs in each
+migration slot of the build (see `Builds`_), at most ``HOST_SLOT_LIMIT`` of
+them for one host. Software starts a migration with the ``PIN`` command (to
+the other tier) or the ``DEMOTE`` command, which the policy engine turns into
+a migration request.
 
 A migration of page P from source frame S to destination frame D copies the 64
 lines of S to D in the migration traffic class, while the owner keeps reading
@@ -489,35 +578,40 @@ waits until one has drained and then starts. It is not failed. The engine
 takes one request at a time, so the requests behind it wait too, for no longer
 than that drain. A request is refused, and its command completes ``FAILED``,
 when its host already runs ``HOST_SLOT_LIMIT`` migrations that have not ended,
-or when all 16 slots hold migrations that have not ended. The policy engine
-sends no request while 16 migrations are requested and not ended, and a
+or when every slot holds a migration that has not ended. The policy engine
+sends no request while as many migrations as there are slots are requested
+and not ended, and a
 command then completes ``BUSY`` by the checks of *Groix-MTC registers*, so the
 second refusal guards the engine and no command is expected to meet it.
 
-The copy buffer does not limit copies. Each source channel has its own
-part of the copy buffer, with room for the lines that it has read and not yet
-written: 128 lines for a far channel and 64 for a near channel. A line's room
-is taken about 17 cycles before its read is issued, so on a channel whose
-round trip is R cycles a room lasts about R + 17 cycles, and the channel can
-keep up a copy rate of 128 / (R + 17) lines per cycle (far) or 64 / (R + 17)
-(near), which covers every ``CLASS_SHARE`` up to 2048
-(one half) at the far round trip of about 120 cycles and the near round trip
-of about 40. Every copy of a line is one class read on the source channel and
-one class write on the destination channel, so with enough slots busy a
-source and destination channel pair moves one page in every
+Each source channel has its own part of the copy buffer, with room for L
+lines that it has read and not yet written (the copy buffer lines of
+`Builds`_). A line's room is taken about 17 cycles before its read is issued,
+so on a channel whose round trip is R cycles a room lasts about R + 17 cycles,
+and the channel can keep up a copy rate of L / (R + 17) lines per cycle. In
+the large and small builds this covers every ``CLASS_SHARE`` up to 2048 (one
+half) at the far round trip of about 120 cycles and the near round trip of
+about 40, so the copy buffer does not limit copies. Every copy of a line is
+one class read on the source channel and one class write on the destination
+channel, so with enough slots busy a source and destination channel pair
+moves one page in every
 ``64 * 4096 / min(CLASS_SHARE, 2048)`` cycles (512 cycles at the default share)
 when no other class traffic uses those channels, and the pairs of the two tiers' channels
 work in parallel.
 
-Each channel has 16 class trackers reserved for copies, which cover the default
-share. Copies above it take trackers from the shared pool of the hosts like a
+Each channel has class trackers reserved for copies (the copy trackers of
+`Builds`_), which in the large and small builds cover the default share.
+Copies above it take trackers from the shared pool of the hosts like a
 host without a reservation, and only while the pool holds two trackers beyond
 every host's unused ``HOST_TRACKER_MIN``. A channel whose round trip is R
 cycles therefore copies at most min(s / 4096, T / R) lines per cycle, where s
-is the effective share and T the copy trackers it holds: the 16 reserved and
-up to the 224 host trackers less every host's ``HOST_TRACKER_MIN`` and the
-trackers that hosts hold above it. When you reserve the whole pool with
-``HOST_TRACKER_MIN``, T is 16 and copies run at about 16 / R lines per cycle.
+is the effective share and T the copy trackers it holds: the reserved copy
+trackers and up to the host trackers less every host's ``HOST_TRACKER_MIN``
+and the trackers that hosts hold above it. When you reserve the whole pool
+with ``HOST_TRACKER_MIN``, T is the reserved copy trackers alone. Hosts
+without a reservation can still borrow one tracker each from the unused
+reservations in that setting (see ``HOST_TRACKER_MIN`` in the register map),
+and copies borrow none.
 
 A migration whose destination tier has no free frame waits for one and is not
 refused. A ``QUOTA`` command that sets a cap below the host's near occupancy is
@@ -545,13 +639,13 @@ Hot-page tracker
 Every host read or write that the translation stage sends to a far frame is a
 far access of its pool page. The tracker samples one far access in
 2^``SAMPLE_LOG2``, chosen by an LFSR. With ``SAMPLE_LOG2`` 0 every far access
-is sampled. Each far channel has its own count-min sketch of 4 rows of 1,024
-counters (16 bits, saturating) for the accesses to frames on that channel. A
-sample finds the smallest of its page's four counters and raises by one every
-one of them that holds that value (a conservative update). The page's estimate
-is the new smallest value, so it grows by exactly one per sample, and a counter
-shared with a hotter page takes none of the colder page's samples. Row r uses
-column
+is sampled. Each far channel has its own count-min sketch (rows and columns
+in `Builds`_) of 16-bit saturating counters for the accesses to frames on that
+channel. A sample finds the smallest of its page's counters, one in each row,
+and raises by one every one of them that holds that value (a conservative
+update). The page's estimate is the new smallest value, so it grows by exactly
+one per sample, and a counter shared with a hotter page takes none of the
+colder page's samples. With 1,024 columns, row r uses column
 ``p[9:0] ^ rotl10(p[19:10], r) ^ rotl10(p[28:20], 3 * r)`` of page p, where
 ``rotl10`` rotates a 10-bit value left and ``p[28:20]`` is taken as a 10-bit
 value. Pages 0 to 1,023 therefore never share a counter, and two pages that
@@ -561,9 +655,9 @@ A sketch takes one sample per cycle. A sample that finds its sketch busy is
 dropped and counted in ``SAMPLE_DROPS``. Software that needs exact counts in a
 test keeps the far traffic of each far channel below one access per cycle.
 
-Each host has a table of 64 hot candidates, each holding a page and its latest
-estimate. A sample of page p of host h with estimate e updates the table as
-follows.
+Each host has a table of hot candidates (see `Builds`_), each holding a page
+and its latest estimate. A sample of page p of host h with estimate e updates
+the table as follows.
 
 1. If p is in the table, its estimate becomes e.
 2. Otherwise, if an entry is free, p is entered with e in the lowest-numbered
@@ -613,9 +707,9 @@ bit of the line. An entry is cold when its tier is near, its migrating bit is
 clear and its access bit was clear. A line whose table read fails yields no
 cold entries.
 
-Each host has a list of 16 demotion candidates, each holding a page and the
-number of sweeps in which it was found cold, up to 15. A visit of a line of
-host h updates h's list as follows.
+Each host has a list of cold candidates (see `Builds`_), each holding a page
+and the number of sweeps in which it was found cold, up to 15. A visit of a
+line of host h updates h's list as follows.
 
 1. A listed page of the line that is not cold leaves the list.
 2. A listed page that is cold has its count raised by one.
@@ -666,7 +760,9 @@ ends, its page leaves the hot candidate table whatever the outcome.
 A host whose occupancy, less its demotions in flight, is above its cap is
 demoted one cold candidate at a time until it is at its cap. These demotions
 need neither budget nor ``POLICY_CTRL`` and wait while the host has no cold
-candidate, so the cold scanner must run for a cap cut to take effect.
+candidate, so the cold scanner must run for a cap cut to take effect. Cap
+demotions and swaps never take a pinned page, so a host with more pinned near
+pages than its cap stays above its cap.
 
 The engine never demotes a host below its reservation and never demotes one
 host's page to make room for another. Software commands go first, then cap
@@ -692,7 +788,7 @@ Channel sharing
 
 Each channel issues at most one read and one write per cycle. Hosts share it
 by their ``HOST_WEIGHT`` registers. Each host has a reserved minimum of the
-channel's 256 trackers (``HOST_TRACKER_MIN``) and a maximum
+channel's host trackers (``HOST_TRACKER_MIN``) and a maximum
 (``HOST_TRACKER_MAX``) and draws the rest from a shared pool.
 
 Table, list and copy traffic form a traffic class with priority over hosts,
@@ -862,7 +958,7 @@ the way to the log, or find it full, are counted in its overflow count
      - AXI address
    * - 7
      - ``COPY``
-     - A copy read or write gets an AXI error
+     - A migration is aborted by copy errors, once per migration
      - Pool page
    * - 8
      - ``LIST``
@@ -1252,8 +1348,8 @@ the retry. If the retry fails too, the line is lost:
 The page commits once every line is COPIED, so no request ever waits on a line
 that will not be copied. A zero line that memory never accepts keeps its slot,
 and requests to its line keep getting ``MEM_ERROR``. Every copy error also logs
-a ``COPY`` fault, as in a plain migration, except that only the first error of
-a line's zero line write logs one.
+a ``COPY`` fault, except that only the first error of a line's zero line write
+logs one.
 
 The engine's operations reach the translation stage in order, so the commit
 passes it after every token that the engine sent before the commit. A dropped

@@ -167,7 +167,10 @@ data corruption or hang.
        grant bound of the channel arbiter is proved with two hosts, weights
        below 4, and ``RATE_BURST`` and ``RATE_WINDOW`` below 4 at share 0 and
        below 2 at shares 512 and 2048. The frame-reuse proof never spills the
-       deferred-free queue or a stack to near memory at its size. Yosys's
+       deferred-free queue or a stack to near memory at its size (a stack of
+       4 and a queue of 2 entries, which the configuration check refuses for
+       a build). The tracker pool, with its lending of reserved trackers, is
+       not part of any proof. Yosys's
        ``opt_dff -sat`` crashed now and then on the host-port harness before
        the word-level pass was run ahead of it, and a return of that crash
        fails ``make formal``. The guide *Formal proofs* has the details.
@@ -236,7 +239,11 @@ data corruption or hang.
        the cycles with every host backlogged. With sub-queues of 14 entries
        the large build passes with 99.9 to 100.0% in each direction and a
        longest gap of 134 cycles against T(h) of 165, and the small build gives
-       86.4% in each direction (68.0% at 8 entries). The credits now cover the
+       86.4% in each direction (68.0% at 8 entries). In the test each host
+       walks eight pages spread over four table lines, one on each bank. With
+       random lines of a host's pages the large build gives 93 to
+       95% and the small build 70 to 76%, because a host's stream queues at
+       one bank. The credits now cover the
        credit loop (*Translated sub-queues* in the microarchitecture). The
        loss left is at the banks. A host's stream stays on one bank for a
        page, and when the two streams pass one bank, the bank grants one
@@ -320,6 +327,42 @@ data corruption or hang.
        A migration already requested is not taken back, so the engine only
        drops a swap whose kept page leaves before its demotion is sent (see
        *Policy engine* in the microarchitecture). No data moves wrongly.
+   * - Tracker reservations that take the whole pool
+     - Limitation
+     - When the ``HOST_TRACKER_MIN`` registers add up to the host trackers of
+       a channel or more, a host without a reservation holds at most one
+       tracker of the channel at a time, so it completes one access per
+       round trip of the channel, whatever it offers. A
+       reserved host can find one of its trackers on loan to each such host
+       and wait for it. No figure of the requirements binds this setting.
+   * - Lines lost in a fully locked remap cache set
+     - Limitation
+     - A line whose table write-back failed is put back in the cache locked.
+       When every way of its set already holds a locked line it is dropped,
+       and the entry changes it held are lost, with the ``TABLE_WRITE`` fault
+       of the write-back as their record (interface specification, *Memory
+       errors*). This follows a memory error and the fatal status, and later
+       misses of the set fail, so no stale entry is returned with ``OKAY``.
+   * - Write-back buffer cases not reached
+     - Test gap
+     - No test was seen to reach a fill that takes over the buffer entry it
+       was served from (the remap bench reaches relocks that do), and no test
+       makes list lines fail on two near channels in one cycle, which the
+       epoch manager counts as lost faults. The check "misses wait while the
+       write-back buffer is full" of ``gx_remap_tb`` fails with seed 10, on
+       this design and on the one before the write-back repair, and passes
+       with the listed seed. Its cause was not looked into.
+   * - Specification gaps found by the latest tests
+     - Specification gap
+     - The tests of reclamation, failed write-backs, full reservations and
+       lost faults had to assume these points, which the specification does
+       not state: how many epoch advances after its epoch drains a freed
+       frame shows in ``FREE_FAR`` (the tests allow two), how soon after a
+       command completes its source frame shows in ``DFQ_COUNT`` (100 cycles
+       allowed), how the remap cache set of a table line is chosen (the tests
+       space lines by banks times sets), whether each miss in a fully locked
+       set logs a ``TABLE_READ`` fault of its own (one per miss assumed), and
+       the 44-bit byte address of the line as the info of ``HOST_MEM``.
    * - Refills of other hosts' table lines in ``hot_lines``
      - Test gap
      - The test pushes hot table lines out of the remap cache with reads of

@@ -307,7 +307,7 @@ translation stage in one cycle is visible to the next operation.
    is refused, but one that reaches the limit only with slots that still
    drain waits in the request register until one of them has drained, and so
    does a request that finds no slot free while any slot drains. A request
-   for a page that already has a slot, a request that finds all 16 slots
+   for a page that already has a slot, a request that finds every slot
    running a copy and any request while the fatal status is set are refused
    too.
 2. Install. The install operation checks at the translation stage that the
@@ -463,7 +463,12 @@ The cycle model of the bank pipeline found two more rules, which the RTL
 follows. A way whose line has an MSHR with replays pending is never chosen as a
 victim, because a replay that misses would join its own MSHR and wait forever.
 A fill is granted only while the write-back buffer has room for the victim of
-every fill in the pipeline. A lookup or migration operation whose table line
+every fill in the pipeline, unless its line comes from a buffer entry whose
+write has its response. Such a fill, and every relock, writes its dirty victim
+back through its own entry in the cycle in which it installs, so it reserves
+no room. A buffer full of failed write-backs, or of entries held for their
+fills, therefore never blocks the operations that free it. A relock that finds
+every way of its set locked drops its line and frees its entry. A lookup or migration operation whose table line
 has an open MSHR parks on it even on a hit. The model also lets fills of one
 set run back to back, with the way that a fill takes at the translation stage
 counted as pinned for the fill behind it. The RTL keeps such fills apart
@@ -1530,8 +1535,9 @@ Free frames
 -----------
 
 A free stack spills 16 entries at 40 and fills below 16. Frees released from
-the deferred-free queue stop at 48 entries, which keeps room for one returned
-frame per migration slot, because a return cannot be refused. List lines in
+the deferred-free queue stop at 64 entries less one per migration slot (48 in
+the large and small builds, 60 in the layout build), which keeps room for one
+returned frame per migration slot, because a return cannot be refused. List lines in
 near memory pass a write buffer of four lines, which serves reads of lines
 whose write is still in flight and keeps one write of a line in flight at a
 time.
@@ -1654,7 +1660,7 @@ was simulated at such a value.
      - 2
      - The register map has room for eight.
    * - ``candidates``
-     - Hot candidates per far channel
+     - Hot candidates per host
      - Power of two, 2 to 64
      - 64
      - 64
@@ -1726,18 +1732,20 @@ was simulated at such a value.
      - Every entry is compared with each lookup, and larger values were not simulated.
    * - ``stack_top``
      - Entries of a free stack held on chip
-     - Power of two, 4 to 64
      - 64
      - 64
-     - 8
-     - The spill and fill thresholds are fractions of the top.
+     - 64
+     - 64
+     - A stack spills 16 entries at 40 and keeps room for one returned frame
+       per migration slot, which no smaller power of two allows.
    * - ``dfq_top``
      - Entries of the deferred-free queue held on chip
-     - Power of two, 2 to 32
      - 32
      - 32
-     - 4
-     - As ``stack_top``.
+     - 32
+     - 32
+     - The queue reads lines back into a head of two lines, which no smaller
+       power of two holds.
    * - ``pin_entries``
      - Entries of the pin table
      - 2 to 64

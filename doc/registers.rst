@@ -10,12 +10,12 @@ under the same names with the prefix ``GX_``.
 Access rules
 ------------
 
-Every transfer completes without wait states: ``pready`` is high in the access
-phase. The one exception is an access phase that was not preceded by a setup
-phase seen by the block, as happens when ``rst_n`` rises while ``psel`` and
-``penable`` are already high. That access gets one wait state. ``pready`` is
-low while ``rst_n`` is low and in the first cycle after it rises, so no
-transfer completes then.
+Every transfer completes without wait states, with ``pready`` high in the
+access phase. ``pready`` is low while ``rst_n`` is low and in the first cycle
+after it rises, so no transfer completes then. An access phase that is on the
+bus when ``rst_n`` rises completes in the second cycle after reset, the first
+being its wait state. A setup phase in the first cycle after reset is seen,
+and its access phase completes without a wait state.
 
 .. list-table:: Access types
    :header-rows: 1
@@ -36,13 +36,13 @@ transfer completes then.
        is set, and the other lanes are taken as 0.
    * - RC
      - Read with a side effect: a read pops the queue behind the register, or
-       clears the count that it returns.
+       clears the count that it returns. A write is ignored and gets no error.
 
 An access to an address that holds no register gets ``pslverr``. A write there
 is ignored and a read returns 0. The per-host registers exist only for hosts
 below the build's host count (``BUILD.HOSTS``), and the extent registers only
-for the build's extents (8 in the large and small builds), so the rest of
-those ranges is unmapped. Reserved bits read 0 and ignore writes.
+for the build's extents (see *Builds* in the interface specification), so the
+rest of those ranges is unmapped. Reserved bits read 0 and ignore writes.
 
 A read returns the register as it was at the end of the setup phase. A write
 takes effect at the end of the access phase, so a read in the next transfer
@@ -398,7 +398,7 @@ Control and status
      - Meaning
    * - ``HOSTS``
      - 3:0
-     - Host ports (8 in the large build, 2 in the small)
+     - Host ports (8 in the large build, 2 in the small and layout builds)
    * - ``NEAR_CHANS``
      - 7:4
      - Near channels (2 or 1)
@@ -407,7 +407,7 @@ Control and status
      - Far channels (2 or 1)
 
 ``BUILD`` reads 0x0000_0228 in the large build and 0x0000_0112 in the small
-one.
+and layout builds.
 
 .. list-table:: ``CTRL`` fields
    :header-rows: 1
@@ -565,15 +565,19 @@ Base registers hold a channel page number, which is channel address bits 43:12.
      - Pool pages, P. Table-init writes entries 0 to P - 1.
    * - ``NEAR_FRAMES.COUNT``
      - 29:0
-     - Near frames. Table-init frees frames 0 to ``NEAR_FRAMES`` - 1.
+     - Near frames, at most 2^29 because the frame of a remap entry has 29
+       bits. Table-init frees frames 0 to ``NEAR_FRAMES`` - 1.
    * - ``FAR_FRAMES.COUNT``
      - 29:0
-     - Far frames. Table-init maps pool page p to far frame p and frees frames
-       P to ``FAR_FRAMES`` - 1.
+     - Far frames, at most 2^29 because the frame of a remap entry has 29
+       bits. Table-init maps pool page p to far frame p and frees frames P to
+       ``FAR_FRAMES`` - 1.
    * - ``CLASS_SHARE.SHARE``
      - 12:0
      - Migration-class transfers allowed per direction per channel in any
-       window of 4,096 cycles. The reset value 512 is one eighth.
+       window of 4,096 cycles. The reset value 512 is one eighth. 0 stops every
+       class transfer, the table reads of misses included, so misses wait
+       until the share is raised.
    * - ``EPOCH_PERIOD_LOG2.LOG2``
      - 4:0
      - An epoch lasts at least 2^``LOG2`` cycles. The range is 12 to 26. A
@@ -640,16 +644,24 @@ page in that range. Give each host a range of its own.
      - Weight in the bank and channel arbiters. 0 counts as 1.
    * - ``HOST_TRACKER_MIN.COUNT``
      - 8:0
-     - Trackers of each channel reserved for the host. The sum over the hosts
-       should not exceed the 224 host trackers of a channel, because a larger
-       sum leaves the shared pool empty for every host and for copies.
+     - Trackers of each channel reserved for the host. While the sum over the
+       hosts is below the host trackers of a channel (see *Builds* in the
+       interface specification), the rest form the shared pool. When the sum
+       reaches that count or more, the pool is empty, and a host that holds no
+       tracker of the channel can still take one free tracker from the unused
+       reservations. A reserved host can then find up to one of its trackers
+       on loan to each such host until that request completes. The sum is
+       registered, so lending starts or stops one cycle after a write.
    * - ``HOST_TRACKER_MAX.COUNT``
      - 8:0
      - Most trackers of each channel the host may hold. 0 means no limit.
    * - ``HOST_LINE_QUOTA.COUNT``
      - 15:0
-     - Remap cache lines per bank the host keeps when others need room. 0 means
-       no limit.
+     - Remap cache lines per bank the host keeps when others need room. A fill
+       of a host that holds this many lines in the bank replaces the host's
+       own least recently used line of the set (pseudo-LRU) when the set holds
+       one and has no free way. Other hosts' fills replace the lines of a host
+       above its quota first. 0 turns both rules off.
    * - ``HOST_MSHR_QUOTA.COUNT``
      - 5:0
      - MSHRs per bank the host may hold. 0 means no limit.
@@ -676,8 +688,9 @@ Commands
 You give a command by writing its arguments and then writing ``CMD`` with the
 opcode and an identifier of your choice. The write to ``CMD`` pushes the
 opcode, the identifier and the current argument registers into the command
-queue, which holds 8 commands in the large and small builds. The argument
-registers keep their values, so you only rewrite those that change. Each
+queue, whose depth is given under *Builds* in the interface specification.
+The argument registers keep their values, so you only rewrite those that
+change. Each
 command later puts one entry with its identifier and a status into the
 completion queue, which you read from ``CPL``. The completion queue is as deep
 as the command queue, and a command leaves the command queue only while the
@@ -820,8 +833,8 @@ contains it. In the rules below, for the owner or the ``QUOTA`` host:
   the sum, over every other host g, of the part of R\ :sub:`g` not covered by
   O\ :sub:`g` + N\ :sub:`g`.
 * A migration can be requested when ``CTRL.ENABLE`` is set,
-  ``STATUS.FATAL`` is clear and fewer than 16 migrations are requested and
-  not yet ended.
+  ``STATUS.FATAL`` is clear and fewer migrations than the build has migration
+  slots are requested and not yet ended.
 
 .. list-table:: Command checks
    :header-rows: 1
@@ -833,8 +846,8 @@ contains it. In the rules below, for the owner or the ``QUOTA`` host:
      - ``UNKNOWN_PAGE`` if no host owns the page. ``PINNED`` if the page is
        pinned. If a migration of the page is requested or running, the command
        waits until it ends and then runs its checks again. ``BUSY`` if a
-       migration cannot be requested. ``PIN_FULL`` if the 64-entry pin table
-       is full. ``INFEASIBLE`` for a pin to near when the headroom is below 1.
+       migration cannot be requested. ``PIN_FULL`` if the pin table is
+       full. ``INFEASIBLE`` for a pin to near when the headroom is below 1.
        Otherwise the page is pinned and a migration to the tier is requested.
        The command completes ``DONE`` when the migration commits or finds the
        page already in the tier. If the migration is aborted or refused, the
@@ -867,11 +880,11 @@ removes every pin.
 Fault log
 ---------
 
-Faults reported anywhere in the block are collected in the fault log, which
-holds 32 entries in the large and small builds. You read one entry as three
-registers: ``FAULT`` first, then ``FAULT_INFO_LO``, then ``FAULT_INFO_HI``,
-whose read pops the entry. When ``FAULT.VALID`` reads 0 the log is empty, and
-the other two registers read 0 and pop nothing.
+Faults reported anywhere in the block are collected in the fault log, whose
+depth is given under *Builds* in the interface specification. You read one
+entry as three registers: ``FAULT`` first, then ``FAULT_INFO_LO``, then
+``FAULT_INFO_HI``, whose read pops the entry. When ``FAULT.VALID`` reads 0 the
+log is empty, and the other two registers read 0 and pop nothing.
 
 .. list-table:: ``FAULT`` fields
    :header-rows: 1
@@ -885,10 +898,18 @@ the other two registers read 0 and pop nothing.
      - Fault code, as listed in *Groix-MTC interface specification*
    * - ``HOST``
      - 6:4
-     - Host of the request, or 0 where the fault has none
+     - Host of the request. For a fault that no request raised, the owner of
+       the page (``COPY``), of the miss (``TABLE_READ``) or of the written-back
+       line (``TABLE_WRITE``), and 0 otherwise.
    * - ``TAG``
      - 15:8
-     - Tag of the request, or 0 where the fault has none
+     - Tag of the request. For a fault that no request raised, 0, except for
+       ``LIST``, whose tag gives the list in bits 1:0 (0 near stack, 1 far
+       stack, 2 deferred-free queue) and a write in bit 2. Bit 3 marks a freed
+       frame dropped because the deferred-free queue was full (``TAG`` 0x0A,
+       info 0). That can happen only while near memory holds back the
+       queue's line writes, and the frame is not handed out again until the
+       next table-init.
    * - ``VALID``
      - 31
      - The log holds an entry
@@ -927,6 +948,14 @@ every way of their set locked. It can receive a table fault on each near
 channel in every cycle, so when table accesses fail on both near channels for
 several cycles in a row, a fault that finds its queue full is lost and is
 counted in ``FAULT_LOST`` as well.
+
+Each memory channel queues the ``HOST_MEM`` faults of reads and of writes in
+two queues of two entries and passes on one fault per cycle. When host reads
+and writes fail together for several cycles, a fault that finds its queue full
+is lost and counted in ``FAULT_LOST``. The epoch manager reports one ``LIST``
+fault per cycle. When list lines fail on several near channels in one cycle,
+or a list line fails in the cycle in which the deferred-free queue
+overflows, the faults behind the reported one are lost and counted.
 
 Compressed far pages
 --------------------

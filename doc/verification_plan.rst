@@ -395,6 +395,27 @@ from the test name. Random stimulus comes from ``$urandom`` of that seed.
      - A pin sent while 15 slots copy and one drains, which must wait for the
        drain and complete ``DONE``, and a pin sent while all 16 slots copy,
        which must complete ``BUSY``, as described in `Migration tests`_
+   * - ``reclaim``
+     - On the layout and small builds, one page promoted and unpinned in each
+       of ten epochs, with ``FREE_FAR`` and ``DFQ_COUNT`` checked after every
+       advance against the frames freed two or more advances before, then
+       promotions and demotions back to back past the list sizes, with no
+       fault, no fatal status and every frame accounted for at the end
+   * - ``wb_fail``
+     - 34 table lines of one set made dirty, then every table write answered
+       ``SLVERR`` and bursts of 16 and 32 misses into that set. Every request
+       is answered once, the failed lines stay readable, later misses of the
+       locked set get ``MEM_ERROR``, and faults logged and lost match the
+       failures
+   * - ``tracker_min``
+     - ``HOST_TRACKER_MIN`` summing to the host trackers of a channel and
+       above (224 for one host, 511, 224 split over all hosts) while other
+       hosts read, each of whose reads must be answered, with a pin running
+   * - ``fault_lost``
+     - Bursts of failing reads and writes held in memory and returned in the
+       same cycles, then random traffic with every far access failing. The
+       ``MEM_ERROR`` responses must equal the ``HOST_MEM`` faults logged plus
+       ``FAULT_LOST``
    * - ``hot_lines``
      - Every host on one table line of its own, four lines of each of six
        pages, in four rounds of 200 requests a host sent as fast as credits
@@ -1585,6 +1606,15 @@ self-tests also pass on Verilator, on both builds.
      - The drain was reached at cycle 9,823 on the large build and 9,908 on
        the small one. The pin sent during it started copying 24 cycles after
        the held write was issued, 102 cycles before that write was answered
+   * - ``wb_fail``, ``tracker_min``, ``fault_lost``
+     - pass
+     - pass
+     - None. Each failed on the design before its repair
+   * - ``reclaim``
+     - not run
+     - pass
+     - None. It also passes on the layout build, where it failed before the
+       repair of the list sizes
    * - ``hot_lines``
      - pass
      - pass
