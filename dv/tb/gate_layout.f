@@ -29,5 +29,9 @@ dv/tests/gx_test_slots16.sv
 dv/tests/gx_test_share_change.sv
 dv/tests/gx_test_hot_lines.sv
 dv/tests/gx_test_drain_wait.sv
+dv/tests/gx_test_reclaim.sv
+dv/tests/gx_test_wb_fail.sv
+dv/tests/gx_test_tracker_min.sv
+dv/tests/gx_test_fault_lost.sv
 dv/tests/gx_tests.sv
 -f dv/macros/models.f
