@@ -20,20 +20,23 @@ for the level above them. *Tools*, *Synthesis* gives the rule in full. The
 report does not change the netlist: a run with it wrote the same netlist, byte
 for byte, as a run without it.
 
-Every figure of this section comes from ``make synth`` on the RTL of release
-1.1 (tag ``v1.1``). The run took 1,760 s of wall time on a machine shared with
-the layout run. It met the 2.5 ns clock with 43 ps to spare by the estimate of
-the layout. The latest path runs from the count of a host's ingress queue to
-the page stage of its decoder, as in release 1.0.
+The figures of this section come from ``make synth`` on the RTL of commit
+4d20f1a, except the two tables of arrays, which come from the run on the RTL
+of release 1.1 (tag ``v1.1``). The run took about 5 minutes of wall time
+beside the gate-level simulation. It met the 2.5 ns clock with 14 ps to spare
+by the estimate of the layout (43 ps on release 1.1). The latest path runs
+within a bank's lookup, from one bit of its address-stage operation register
+to another (``u_lookup.address_op``), where on release 1.1 it ran from the
+count of a host's ingress queue to the page stage of its decoder.
 
 Cells, registers and area
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each row adds up every instance of the unit. The area includes the macros, and
-the share of area is that of the 358,282 um2 of standard cells outside the
+the share of area is that of the 360,304 um2 of standard cells outside the
 macros. The remap bank row leaves out its walker, which has a row of its own.
 
-.. list-table:: Large build by unit (``make synth``, release 1.1)
+.. list-table:: Large build by unit (``make synth``, commit 4d20f1a)
    :header-rows: 1
 
    * - Unit
@@ -47,135 +50,135 @@ macros. The remap bank row leaves out its walker, which has a row of its own.
      - Share of cell area
    * - Host ingress
      - 8
-     - 41,246
+     - 41,606
      - 1.5%
      - 15,935
      - 144
-     - 46,612
+     - 46,639
      - 39,627
      - 1.9%
    * - Decoder
      - 8
-     - 78,447
+     - 77,668
      - 2.9%
      - 15,015
      - 0
-     - 12,165
+     - 12,142
      - 0
      - 3.4%
    * - Host egress
      - 8
-     - 177,230
+     - 178,170
      - 6.6%
      - 48,480
      - 128
-     - 60,698
+     - 60,737
      - 35,224
      - 7.1%
    * - Remap bank
      - 4
-     - 912,817
-     - 34.0%
-     - 226,636
+     - 905,909
+     - 33.6%
+     - 226,652
      - 192
-     - 312,650
+     - 312,524
      - 183,344
-     - 36.1%
+     - 35.9%
    * - Walker
      - 4
-     - 112,387
+     - 113,348
      - 4.2%
      - 30,224
      - 96
-     - 25,068
+     - 25,096
      - 7,912
      - 4.8%
    * - Channel
      - 4
-     - 888,186
+     - 893,803
      - 33.1%
-     - 128,545
+     - 128,546
      - 144
-     - 144,207
+     - 144,940
      - 39,627
      - 29.2%
    * - Migration engine
      - 1
-     - 43,620
-     - 1.6%
-     - 11,778
+     - 50,673
+     - 1.9%
+     - 14,206
      - 200
-     - 17,885
+     - 19,049
      - 11,287
-     - 1.8%
+     - 2.2%
    * - Epoch manager
      - 1
-     - 40,969
+     - 41,392
      - 1.5%
-     - 10,533
+     - 10,535
      - 0
-     - 5,929
+     - 5,987
      - 0
      - 1.7%
    * - Hot tracker
      - 1
-     - 254,091
-     - 9.5%
+     - 257,776
+     - 9.6%
      - 41,939
      - 64
-     - 49,638
+     - 49,872
      - 17,612
-     - 8.9%
+     - 9.0%
    * - Cold scanner
      - 1
-     - 22,913
+     - 23,099
      - 0.9%
      - 5,262
      - 0
-     - 3,129
+     - 3,136
      - 0
      - 0.9%
    * - Policy engine
      - 1
-     - 40,876
+     - 40,599
      - 1.5%
      - 8,598
      - 0
-     - 5,697
+     - 5,683
      - 0
      - 1.6%
    * - CSR
      - 1
-     - 44,319
+     - 44,750
      - 1.7%
-     - 12,328
+     - 12,338
      - 0
-     - 7,083
+     - 7,128
      - 0
      - 2.0%
    * - Top level and gates shared by units
      -
-     - 28,839
+     - 29,237
      - 1.1%
      - 0
      - 0
-     - 2,153
+     - 2,005
      - 0
      - 0.6%
    * - Total
      -
-     - 2,685,940
+     - 2,698,030
      - 100.0%
-     - 555,273
+     - 557,730
      - 968
-     - 692,915
+     - 694,937
      - 334,633
      - 100.0%
 
-Within the remap banks, the four remap stores hold 612,519 cells and 183,344 um2
-of macros. Within the channels, the sub-queues hold 245,060 cells, 34,176
-registers and 64 macros, and the trackers 245,048 cells. Within the hot
-tracker, the candidate tables hold 176,534 cells. ``units.rpt`` gives every
+Within the remap banks, the four remap stores hold 607,472 cells and 183,344 um2
+of macros. Within the channels, the sub-queues hold 244,570 cells, 34,176
+registers and 64 macros, and the trackers 243,079 cells. Within the hot
+tracker, the candidate tables hold 180,998 cells. ``units.rpt`` gives every
 unit to three levels of instances.
 
 Note that registers count by their names in the netlist, and synthesis keeps
@@ -314,52 +317,63 @@ the routed constraints, a port delay that does not count from the reference
 register, a timing exception left in them, or a missing report, result or
 unparsed line. ``make pnr-check`` runs it again on the last run.
 
-The table gives the three runs of ``make pnr``. The first ran on an earlier
+The table gives the four runs of ``make pnr``. The first ran on an earlier
 RTL with the ports timed against a virtual clock, the second on a later RTL
-with the constraints described below, and the third on the RTL of release 1.1
-(tag ``v1.1``) with the same constraints. The third run shared the machine
-with the synthesis of the large build and other simulations.
+with the constraints described below, the third on the RTL of release 1.1
+(tag ``v1.1``) and the fourth on the RTL of commit 4d20f1a, which repairs
+four defects of release 1.1 and gives the layout build the free-list sizes
+of the other builds, with the same constraints. The last two runs shared the
+machine with the synthesis of the large build and other simulations.
 
 .. list-table::
    :header-rows: 1
-   :widths: 19 27 27 27
+   :widths: 16 21 21 21 21
 
    * - Figure
      - First run (earlier RTL)
      - Second run (later RTL)
      - Release 1.1
+     - Commit 4d20f1a
    * - Cells after synthesis
      - 412,244 (120,705 registers) and 474 RAM macros, 92,092 um2
      - 439,462 (124,173 registers) and 474 RAM macros, 95,126 um2
      - 461,857 (128,051 registers) and 474 RAM macros, 97,960 um2
+     - 500,189 (138,572 registers) and 474 RAM macros, 103,675 um2
    * - Cells after layout
      - 521,203, with 75,572 repair buffers and 6,915 clock buffers, and
        the 474 macros
      - 515,076, with 41,877 repair buffers, 26,933 repair inverters and
        5,252 clock buffers, and the 474 macros
      - 545,221 and the 474 macros, with 7,144 hold buffers
+     - 584,916 and the 474 macros, with 8,630 hold buffers
    * - Core
      - 465 um by 465 um die, 50% of the core used (106,292 um2)
      - 472 um by 472 um die, 49% of the core used (106,333 um2)
      - 478 um by 478 um die, 49% of the core used (110,023 um2)
+     - 492 um by 492 um die, 49% of the core used (115,892 um2)
    * - Worst setup slack
      - 307.3 ps at WC, 1,001.0 ps at BC
      - 377.5 ps at WC, 1,291.8 ps at BC
      - 275.3 ps at WC, 1,231.3 ps at BC
+     - 335.0 ps at WC, 1,238.5 ps at BC
    * - Worst hold slack
      - 36.8 ps at WC, -14.0 ps at BC (89 endpoints), missed
      - 27.7 ps at WC, 9.0 ps at BC, met
      - 34.9 ps at WC, 17.4 ps at BC, met
+     - 28.9 ps at WC, 10.3 ps at BC, met
    * - Routing
      - all 538,095 nets routed, no DRC violation
      - all 532,434 nets routed, no DRC violation
      - all 562,389 nets routed, no DRC violation
+     - all 602,265 nets routed, no DRC violation
    * - Run time on four cores
      - 77 minutes (synthesis 4, layout flow 73, of which routing 42)
      - 67 minutes (synthesis 5, layout flow 62, of which routing 14),
        peak 7.1 GB
      - 38 minutes (synthesis 5, layout flow 33, of which routing 5),
        peak 7.8 GB
+     - 20 minutes (synthesis 1, layout flow 19, of which routing 2),
+       peak 7.9 GB
 
 Every input has a minimum delay of 50 ps and a maximum of 500 ps, and every
 output a minimum of -20 ps and a maximum of 500 ps. The registers outside the
@@ -403,6 +417,24 @@ checks*). The flow's KLayout DRC and LVS steps were not run on the GDS.
 
 Release history
 ---------------
+
+Repairs after release 1.1
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL of commit 4d20f1a holds release 1.1 with four repairs: the free-list
+sizes that the configuration check accepts now all spill to near memory, and
+the layout build has those of the other builds, so freed frames come back in
+every build; relocks and fills from a finished write-back buffer entry no
+longer wait for a free entry; a host without a reservation borrows a tracker
+when the reservations take the whole pool; and every fault that a channel or
+the epoch manager drops is counted in ``FAULT_LOST``. The head holds that RTL
+unchanged. ``make synth``, ``make pnr``, ``make gate-synth``,
+``make gate-sim``, ``make gate-reset``, ``make equiv-synth`` and
+``make equiv-routed`` ran on it, and their figures are the ones in the README
+and in the last column of the layout table above. ``bash .ci/run`` passed on
+commit 99c1b28, which holds the same RTL. ``make perf`` ran the full-length
+isolation test on it. The full-size Zipf runs of ``make perf`` were not run
+on it, and their figures come from the RTL before the repairs.
 
 Release 1.1
 ~~~~~~~~~~~

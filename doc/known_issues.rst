@@ -18,9 +18,10 @@ data corruption or hang.
        read latency is 10.4 to 12.9% above its run without the aggressor
        (106.3 to 107.9 cycles without it, 117.9 to 120.8 with it), and every
        victim gets 96.7 to 97.3% of its demand (99.4 to 99.7% without it), so
-       the target is met. This run was made on the RTL of release 1.1 (239 s)
-       and gave the same figures as a run before its last two changes, the
-       sub-queue RAMs and a request's wait for a draining slot. The aggressor
+       the target is met. This run was made on the RTL of commit 4d20f1a
+       (111 s) and gave the same figures as the runs on release 1.1 and
+       before its last two changes, the sub-queue RAMs and a request's wait
+       for a draining slot. The aggressor
        is delivered
        0.155 reads a cycle. Per stage, with the aggressor against without it:
        request to bank grant 15.4 to 17.8 against 6.7 to 7.7 cycles, bank
@@ -108,27 +109,28 @@ data corruption or hang.
      - ``make pnr`` meets setup and hold at WC and BC (README, *Layout*).
        The port delays count from the clock arrival at one register of the
        block (``u_top.u_csr.init_start``), which stands for the registers
-       on the other side of every port. The clock tree step reported
-       latencies of 420 ps to 731 ps over the registers and macros, so a
-       register elsewhere in the tree would move the slack of every port path
-       by up to 310 ps. The real figure depends
+       on the other side of every port. The clock tree step of the run on
+       commit 4d20f1a reported latencies of 507 ps to 789 ps over the
+       registers and macros, so a register elsewhere in the tree would move
+       the slack of every port path by up to 283 ps. The real figure depends
        on the tree of the block at the other end of each port, which is not
        known.
    * - Clock of the large build
      - Limitation
-     - ``make synth`` meets the 2.5 ns clock at the slow corner with 43 ps to
-       spare by the synthesis estimate of the layout on the RTL of release
-       1.1, and with 86 ps on the RTL of release 1.0. The estimate report
-       lists up to four latest paths of each kind, and the ones with the least
-       slack are these: from the count of host 2's ingress queue to the page
-       stage of its decoder (42.8 ps), from the translation op register of a
-       bank's lookup to its translated request register (44.7 ps), from the
-       read op register of a bank's lookup to its selected line (53.0 ps),
-       from the count of host 1's ingress queue to the page stage of its
-       decoder (54.6 ps), and from the APB address to the read data register
-       (145.6 ps). Under ideal clocks and without the buffers that placement
-       adds, 118,165 endpoints miss and the worst by 5,744 ps, on nets that
-       drive many pins. A run of an earlier state, before the remap store
+     - ``make synth`` meets the 2.5 ns clock at the slow corner with 14 ps to
+       spare by the synthesis estimate of the layout on the RTL of commit
+       4d20f1a, with 43 ps on the RTL of release 1.1 and with 86 ps on that
+       of release 1.0. The estimate report lists up to four latest paths of
+       each kind, and on commit 4d20f1a those with the least slack are
+       these: within the address-stage operation register of a bank's lookup
+       (14.5 ps), from the read index of the hot tracker to its candidate
+       data (17.2 ps), from the count of host 2's ingress queue to the page
+       stage of its decoder (21.7 ps), from the epoch manager's fault register
+       to the completion information of a channel's tracker (25.6 ps, a path
+       between registers that synthesis merged), and from the APB address to
+       the read data register (80.6 ps). Under ideal clocks and without the
+       buffers that placement adds, 132,136 endpoints miss and the worst by
+       3,391 ps, on nets that drive many pins. A run of an earlier state, before the remap store
        could write a registered line change to its RAMs at once and before
        the walker offered table reads by host, missed by 78 ps on a path from
        the migration operation register of a bank queue into an MSHR payload,
@@ -141,13 +143,14 @@ data corruption or hang.
        ``make synth``.
    * - Size of the large build
      - Observation
-     - 2.69 million cells, 0.56 million registers and 693,000 um2, of which
-       335,000 um2 are 968 macros, by ``make synth`` on the RTL of release
-       1.1, and 2.75 million cells on the RTL of release 1.0. The translated
-       sub-queues hold 245,060 cells and 34,176 registers, their bodies in 64
-       register-file macros (502,163 cells and 133,440 registers with the
-       bodies in flops). The remap banks with their walkers make 38.2% of the
-       cells, the channels 33.1% and the hot tracker 9.5%. The eight host
+     - 2.70 million cells, 0.56 million registers and 695,000 um2, of which
+       335,000 um2 are 968 macros, by ``make synth`` on the RTL of commit
+       4d20f1a (2.69 million cells on release 1.1 and 2.75 million on
+       release 1.0). The translated sub-queues hold 244,570 cells and 34,176
+       registers, their bodies in 64 register-file macros (502,163 cells and
+       133,440 registers with the bodies in flops, on an earlier RTL). The
+       remap banks with their walkers make 37.8% of the cells, the channels
+       33.1% and the hot tracker 9.6%. The eight host
        egresses make 6.6% of the cells and 7.1% of the area outside the
        macros. The rough count that synthesis prints while it runs puts 48%
        of the gates in the read of the egress response queue, but it counts

@@ -1182,19 +1182,19 @@ and the wall and CPU seconds of every build and test to
    * - Figure
      - Measured
    * - Lines of ``rtl/*.sv``
-     - 98.8% (1,330 of 1,346)
+     - 98.8% (1,336 of 1,352)
    * - Branches of ``rtl/*.sv``
-     - 98.0% (1,572 of 1,604)
+     - 98.0% (1,578 of 1,610)
    * - Cover points hit
      - 72 of 72
    * - Tests run, on 10 instrumented builds
-     - 35 of 91; the two listed known issues among them
+     - 39 of 101; the two listed known issues among them
        (``gx_top_slots16_large``, ``gx_top_alone_then_all_small``) fail their
        figure checks as they do on the simulator, and every other test passes
    * - CPU seconds (verilate, compile, run)
-     - 2,993 (151, 1,517, 1,324)
+     - 1,822 (96, 713, 1,013)
    * - Wall time in ``bash .ci/run``, ``JOBS=4`` beside the other steps
-     - 1,920 s
+     - 999 s
 
 Coverage in CI
 ~~~~~~~~~~~~~~
@@ -1454,6 +1454,18 @@ the policy engine in ``zipf`` and the bank and channel arbiter probes of
      - Result
    * - ``gx_top_main_layout`` on the RTL
      - pass, 48,538 checks (74 s)
+   * - ``make gate-sim``, commit 4d20f1a
+     - pass on the synthesized netlist of commit 4d20f1a (500,189 cells, the
+       netlist that ``make pnr`` laid out, byte for byte), 48,538 checks in
+       164 s, and the same 51 lines as the RTL run
+   * - ``make gate-reset``, commit 4d20f1a
+     - pass on the same netlist. All 19 control outputs are unknown before
+       reset and none is unknown in the 800 cycles after it
+   * - ``make equiv-synth``, commit 4d20f1a
+     - equivalent, 189 s on four threads
+   * - ``make equiv-routed``, commit 4d20f1a
+     - equivalent, register by register, against the synthesized netlist
+       (9 s on four threads)
    * - ``make gate-sim``, release 1.1
      - pass on the synthesized netlist of release 1.1 (461,857 cells, the
        netlist that ``make pnr`` laid out, byte for byte), 48,538 checks in
