@@ -1458,6 +1458,9 @@ the policy engine in ``zipf`` and the bank and channel arbiter probes of
      - pass on the synthesized netlist of commit 4d20f1a (500,189 cells, the
        netlist that ``make pnr`` laid out, byte for byte), 48,538 checks in
        164 s, and the same 51 lines as the RTL run
+   * - ``make gate-sim GATE_TEST=reclaim``, commit 4d20f1a
+     - pass on the same netlist, and the same 468 lines as the RTL run, so
+       the layout netlist spills and returns freed frames as the RTL does
    * - ``make gate-reset``, commit 4d20f1a
      - pass on the same netlist. All 19 control outputs are unknown before
        reset and none is unknown in the 800 cycles after it
