@@ -927,6 +927,16 @@ module gx_control_tb;
     end
   endtask
 
+  // Compare FAULT_LOST with the model's count, and count again from 0
+  task automatic check_fault_lost();
+    logic [31:0] data;
+    longint unsigned expected;
+    expected = model_lost;
+    read_register(FAULT_LOST, data);
+    check(longint'(data) == expected, $sformatf("FAULT_LOST %0d, model %0d", data, expected));
+    model_lost = 0;
+  endtask
+
   // Drain the log and compare every entry with the model
   task automatic drain_fault_log(input string what);
     gx_fault_t value;
@@ -1367,7 +1377,6 @@ module gx_control_tb;
     gx_fault_t value;
     bit valid;
     logic [31:0] data;
-    longint unsigned lost_total;
     longint unsigned lost_read;
     $display("[%0d] test: fault log order from one source", cycle);
     for (int step = 0; step < 6; step++) begin
@@ -1395,10 +1404,7 @@ module gx_control_tb;
     fault_valid = '0;
     repeat (8) @(posedge clk);
     drain_fault_log("round robin");
-    lost_total = model_lost;
-    read_register(FAULT_LOST, data);
-    check(longint'(data) == lost_total, $sformatf("FAULT_LOST %0d, model %0d", data, lost_total));
-    model_lost = 0;
+    check_fault_lost();
 
     $display("[%0d] test: fault log overflow", cycle);
     for (int step = 0; step < 60; step++) begin
@@ -1414,11 +1420,8 @@ module gx_control_tb;
     read_register(QUEUE_STATUS, data);
     check(data[23:16] == 8'(LOG_DEPTH), $sformatf("log full at %0d entries", data[23:16]));
     check(model_lost > 0, "overflow loses faults");
-    lost_total = model_lost;
-    read_register(FAULT_LOST, data);
-    check(longint'(data) == lost_total, $sformatf("FAULT_LOST %0d, model %0d", data, lost_total));
+    check_fault_lost();
     expect_register(FAULT_LOST, 32'd0, "FAULT_LOST cleared by the read");
-    model_lost = 0;
     drain_fault_log("overflow");
 
     $display("[%0d] test: lost count across reads in mid-loss", cycle);
@@ -1465,11 +1468,8 @@ module gx_control_tb;
     fault_valid   = '0;
     repeat (6) @(posedge clk);
     check(model_lost > 40, "the case drops faults");
-    lost_total = model_lost;
-    read_register(FAULT_LOST, data);
-    check(longint'(data) == lost_total, $sformatf("FAULT_LOST %0d, model %0d", data, lost_total));
+    check_fault_lost();
     expect_register(FAULT_LOST, 32'd0, "FAULT_LOST cleared after the drops");
-    model_lost = 0;
     drain_fault_log("several drops");
 
     $display("[%0d] test: FAULT_LOST saturates", cycle);
