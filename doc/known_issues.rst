@@ -242,11 +242,17 @@ data corruption or hang.
        the cycles with every host backlogged. With sub-queues of 14 entries
        the large build passes with 99.9 to 100.0% in each direction and a
        longest gap of 134 cycles against T(h) of 165, and the small build gives
-       86.4% in each direction (68.0% at 8 entries). In the test each host
-       walks eight pages spread over four table lines, one on each bank. With
-       random lines of a host's pages the large build gives 93 to
-       95% and the small build 70 to 76%, because a host's stream queues at
-       one bank. The credits now cover the
+       86.4% in each direction (68.0% at 8 entries). Both figures hold for
+       the test's placement and walk, which set them. Memory is always
+       ready. Host h owns pool pages 64h to 64h + 63 and walks its pages
+       c + 16k and c + F + 16k (k = 0 to 3) of far channel c of F in the
+       order c, c + 16, c + 32, c + 48, c + F, c + F + 16, and so on, the 64
+       lines of a page in a row, reading even lines and writing odd ones. The
+       bank hash puts its table lines 4h to 4h + 3 on banks 0, 1, 2, 3 for
+       host 0 and 1, 0, 3, 2 for host 1, so on the small build the two
+       streams, while in step, are on different banks. Placements or walks
+       that let two streams meet at one bank can give less, on both builds;
+       no test measures them. The credits now cover the
        credit loop (*Translated sub-queues* in the microarchitecture). The
        loss left is at the banks. A host's stream stays on one bank for a
        page, and when the two streams pass one bank, the bank grants one

@@ -695,8 +695,9 @@ grants at each end of the window. The reference model checks every response.
 ``alone_then_all`` sets every weight to 1 and cuts the far round trip to 8
 cycles, so that the 224 host trackers of a far channel cover two transfers per
 cycle and a host's requests in flight past the channel leave room for a queue
-at it. Each host streams over eight pages of one far channel, spread over four
-table lines, reading even lines and writing odd ones. One host runs alone for
+at it. Each host streams over eight pages of one far channel, two in each of
+its four table lines, taking one page of each line in turn and the 64 lines of
+a page in a row, reading even lines and writing odd ones. One host runs alone for
 15,000 cycles, which leaves its rate counter at its floor, and then every host
 runs for 15,000 cycles. The longest gap between two grants of a host in each
 direction, counted from its last grant before the change for the host that ran
