@@ -5,8 +5,10 @@
 
 # Simulator
 SIM := poppy
-# One thread per run, because the test runner already runs one test per core
-SIM_FLAGS := --timescale 1ns/1ps --threads 1 --build-threads 1
+# One thread per run, because the test runner already runs one test per core.
+# A run ends at its 100th error: a failed assertion is an error, and a design
+# broken in every cycle otherwise writes gigabytes of log until its time limit.
+SIM_FLAGS := --timescale 1ns/1ps --threads 1 --build-threads 1 --stop-after-errors 100
 # Run by dv/run_tests.sh, which sets the TEST_* variables
 # A test with TEST_RANDOM_INIT set starts that module from random two-state values.
 SIM_RUN = $(SIM) sim $(SIM_FLAGS) -f "$$TEST_FILES" --top "$$TEST_TOP" --seed "$$TEST_SEED" \
